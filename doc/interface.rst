@@ -1,0 +1,611 @@
+Sibuyan-ROC interface specification
+===================================
+
+Sibuyan-ROC is the readout periphery of a 384 x 384 hybrid pixel matrix.
+The matrix is 48 core columns (ccol 1 to 48, eight pixels wide) of 192
+quarter rows (qrow 0 to 191). A region is one quarter row of one core column:
+2 rows x 8 columns = 16 pixels, each with a 4-bit ToT. The block takes
+triggers on an 8-bit command port, reads the triggered regions over 48
+column buses, builds events in trigger order, encodes them into streams, cuts
+the streams into 64-bit blocks and deals the blocks over one to four lanes.
+
+This document is what is seen at the ports and registers. It is written so
+that the block can be verified from it alone. The reference model in
+``dv/model`` follows it.
+
+Conventions
+-----------
+
+* One clock, ``i_clk``, 80 MHz. Every port is sampled or driven on its rising
+  edge. "Cycle t" is the clock period in which a signal is seen on a port.
+* ``i_rst_n`` is synchronous and active low. It is the block's only reset.
+* Multi-bit fields are sent most significant bit first unless a rule below
+  says otherwise.
+* An ITAG (6 bits) names a trigger in flight inside the chip. It always
+  travels with its lap bit above it (7 bits, written ITAGL). The trigger tag
+  (8 bits) is what the command carries and what the stream carries. The two
+  are never the same field.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_test_mode``
+     - in
+     - 1
+     - forces every clock-gate enable on (scan and test)
+   * - ``i_cmd``
+     - in
+     - 8
+     - command symbol, one per cycle
+   * - ``o_mat_trig``
+     - out
+     - 1
+     - one-cycle strobe: mark the hits of this trigger with ``o_mat_trig_itag``
+   * - ``o_mat_trig_itag``
+     - out
+     - 7
+     - ITAGL of the accepted trigger
+   * - ``o_mat_clear``
+     - out
+     - 1
+     - drop every mark and every pending answer; held high during reset
+   * - ``o_col_probe[g]``
+     - out
+     - 8 x 1
+     - probe all six columns of group g for ``o_col_probe_itag[g]``
+   * - ``o_col_probe_itag[g]``
+     - out
+     - 8 x 7
+     - ITAGL of the probe
+   * - ``o_col_read[c]``
+     - out
+     - 48 x 1
+     - read column c (0-based, ccol = c + 1) for ``o_col_read_itag[c / 6]``
+   * - ``o_col_read_itag[g]``
+     - out
+     - 8 x 7
+     - ITAGL of the reads of group g
+   * - ``o_col_abort[c]``
+     - out
+     - 48 x 1
+     - column c drops everything it holds for ``o_col_abort_itag[c / 6]``
+   * - ``o_col_abort_itag[g]``
+     - out
+     - 8 x 7
+     - ITAGL of the aborts of group g
+   * - ``i_col_stat_valid[c]``
+     - in
+     - 48 x 1
+     - status answer of column c to a probe
+   * - ``i_col_stat_hits[c]``
+     - in
+     - 48 x 1
+     - the column holds at least one region for the ITAG
+   * - ``i_col_stat_itag[c]``
+     - in
+     - 48 x 7
+     - echoed ITAGL of the probe
+   * - ``i_col_beat_valid[c]``
+     - in
+     - 48 x 1
+     - region beat of column c
+   * - ``i_col_beat_itag[c]``
+     - in
+     - 48 x 7
+     - echoed ITAGL of the read
+   * - ``i_col_beat_qrow[c]``
+     - in
+     - 48 x 8
+     - quarter row, 0 to 191
+   * - ``i_col_beat_hitmap[c]``
+     - in
+     - 48 x 16
+     - bit i is pixel (row i / 8, column i % 8) of the region
+   * - ``i_col_beat_tot[c]``
+     - in
+     - 48 x 64
+     - bits 4i+3 to 4i are the ToT of pixel i
+   * - ``i_col_beat_last[c]``
+     - in
+     - 48 x 1
+     - last beat of the read
+   * - ``o_lane_valid[l]``
+     - out
+     - 4 x 1
+     - lane l presents a block
+   * - ``o_lane_data[l]``
+     - out
+     - 4 x 64
+     - the block
+   * - ``o_lane_ctrl[l]``
+     - out
+     - 4 x 1
+     - 1 for a control block, 0 for a data block
+   * - ``i_lane_ready[l]``
+     - in
+     - 4 x 1
+     - the serializer takes the block in this cycle
+   * - ``o_lane_pd[l]``
+     - out
+     - 4 x 1
+     - lane l is powered down
+
+Pixel (row r, column k) of region (ccol, qrow) is matrix row ``qrow x 2 + r``
+and matrix column ``(ccol - 1) x 8 + k``. Group g holds ccol ``6g + 1`` to
+``6g + 6``.
+
+Command port
+------------
+
+The command port carries one 8-bit symbol per cycle. Commands are a header
+symbol followed by data symbols. A data symbol is ``8'h4N`` and carries the
+nibble N. Every other value that is not a header below is invalid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - symbols
+     - length
+     - action
+   * - idle
+     - ``8'h6A``
+     - 1
+     - none
+   * - sync
+     - ``8'h81``
+     - 1
+     - locks the decoder
+   * - trigger
+     - ``8'h2B``, tag[7:4], tag[3:0]
+     - 3
+     - trigger with 8-bit trigger tag
+   * - read
+     - ``8'h2D``, addr[7:4], addr[3:0]
+     - 3
+     - register read, answered by a read-back block
+   * - write
+     - ``8'h33``, addr[7:4], addr[3:0], data[15:12], data[11:8], data[7:4], data[3:0]
+     - 7
+     - register write
+   * - clear
+     - ``8'h35``
+     - 1
+     - clear, see `Clear`_
+
+Decoder rules:
+
+* After reset the decoder is unlocked. While unlocked it ignores every symbol
+  but sync, and counts nothing.
+* While locked it decodes commands back to back. Idle and sync are no-ops.
+* An invalid symbol, a data symbol where a header is expected, or a header
+  where a data symbol is expected (a command cut short) is a command error.
+  The partial command is dropped, ``CMD_ERRORS`` counts one, and the decoder
+  unlocks. If the offending symbol is sync, the decoder locks again at once.
+* A command acts once its last symbol has been received. A trigger whose last
+  symbol is in cycle t gives ``o_mat_trig`` in cycle t + 2 when accepted.
+  The fastest trigger rate is one every 3 cycles.
+
+Triggers and ITAGs
+------------------
+
+The block holds up to 64 triggers in flight. ITAGs are handed out in a ring
+in trigger order, starting at ITAGL 0 after reset, and retired in the same
+order once the event has left the event builder. A trigger that arrives with
+64 in flight is refused: ``TRIG_REFUSED`` counts it, no strobe is given and
+it produces no event. A retirement in the same cycle does not rescue it. Every
+accepted trigger produces exactly one event, in trigger order. ``TRIG_ACCEPTED``
+counts accepted triggers and ``IN_FLIGHT`` gives the number in flight.
+
+Column bus
+----------
+
+Each column has a probe, a read and an abort request, a status answer and a
+region beat channel. Status and beats are separate signals, so a status
+answer and a region beat can arrive in the same cycle. There is no ready in
+either direction. The nominal latency, used by every budget, is two cycles:
+a request seen on the port in cycle t is answered in cycle t + 2. A slower
+column is legal. A column that does not answer is handled by the timeout.
+
+* Probe. Group g raises ``o_col_probe[g]`` for one cycle with an ITAGL. Each
+  of the six columns answers exactly once, in probe order, with
+  ``i_col_stat_valid``, the echoed ITAGL and ``i_col_stat_hits``. A group
+  has at most two probes outstanding.
+* Read. The group raises ``o_col_read[c]`` for one cycle, for one column at
+  a time, and only for a column whose status said hits. The column sends its
+  regions for that ITAGL one per cycle, in ascending qrow order, with the
+  echoed ITAGL, the last one with ``i_col_beat_last``. The first beat comes
+  two cycles after the read in nominal operation. A column drain is never
+  stalled by the block once it starts. Gaps between beats are legal.
+* Abort. The group raises ``o_col_abort[c]`` with an ITAGL. The column drops
+  all its marks and any drain for that ITAGL. Beats it had already launched
+  may still arrive and are ignored.
+
+Timeout. ``COL_TIMEOUT`` (cycles) bounds the wait for a status answer after a
+probe, for the first beat after a read and between two beats of a read. A
+column that misses it is aborted for that ITAGL, ``COL_TIMEOUTS`` counts one,
+the group's share of the event (its segment) is flagged truncated, and the
+group goes on with the remaining columns of the same ITAGL.
+
+Beat checks. A region beat is accepted only from the column being read, with
+the ITAGL of the read and a qrow above the previous beat of the read.
+Anything else is dropped, ``COL_ERRORS`` counts one and the segment is
+flagged truncated. A status answer with the wrong ITAGL is dropped and
+counted the same way. Answers and beats for an ITAGL older than the last
+clear are dropped without a count.
+
+Watermark. Before a group reads a column it waits until its end-of-column
+buffer has at least ``EOC_WATERMARK`` free region slots (512 slots in all).
+The wait never applies to the oldest trigger in flight. Regions that reach a
+full buffer are dropped, ``EOC_OVERFLOW`` counts each, and the segment is
+flagged truncated.
+
+Lanes
+-----
+
+Each lane presents one 64-bit block and a sideband bit ``o_lane_ctrl``
+(0 data, 1 control). A block is transferred in a cycle with ``o_lane_valid``
+and ``i_lane_ready`` both high. The serializer raises ``i_lane_ready`` at most
+once every four cycles (1.28 Gb/s), and may hold it low longer. An active
+lane always presents a block: a data or control block when it has one, an
+idle block otherwise. An idle block is never counted in the deal.
+
+Lane count. ``LANES`` selects 1, 2 or 4 active lanes (lanes 0, 0 to 1, or 0
+to 3). Data blocks and register read-back blocks form one sequence, dealt in
+order, round robin over the active lanes, starting at lane 0 after reset and
+after every format change. A receiver rebuilds the sequence by taking the
+next non-idle block from lane 0, 1, and so on. An inactive lane has
+``o_lane_valid`` low and ``o_lane_pd`` high. A lane is powered down only
+after its last block has been accepted.
+
+Format change. The format is the hit-map mode, ToT enable, chip-ID enable,
+chip ID and lane count. It is taken once per stream. When a stream's format
+differs from the previous stream's, the distributor first sends one format
+marker block on every lane that was active, each after that lane's last block
+of the old format, and then restarts the deal at lane 0 with the new lane
+count. The format marker is not part of the dealt sequence. After reset the
+format is the registers' reset values, and no marker is sent for it.
+
+Read-back. A register read produces one read-back block. Read-back blocks
+join the dealt sequence through a queue of four. While data blocks wait, at
+most one read-back block is sent per ``SERVICE_PERIOD`` data blocks. When no
+data waits, a read-back block is sent at once. A read that finds the queue
+full is dropped and ``READBACK_DROPPED`` counts it.
+
+Control blocks
+--------------
+
+The first byte of a control block gives its type. Unused bits are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - bits 63:56
+     - rest of the block
+   * - idle
+     - ``8'h01``
+     - zero
+   * - register read-back
+     - ``8'h02``
+     - bits 55:48 address, bits 47:32 data
+   * - format marker
+     - ``8'h03``
+     - bits 6:0 the new format: bit 0 tree mode, bit 1 ToT enable, bit 2
+       chip-ID enable, bits 4:3 chip ID, bits 6:5 lane code
+
+Stream format
+-------------
+
+A stream holds 1 to N events, where N is ``EVENTS_PER_STREAM``. All events
+of a stream use one format. Fields are sent most significant bit first and
+follow one another with no alignment.
+
+Per event:
+
+#. The tag. The first event of a stream starts with its 8-bit trigger tag.
+   Every later event of the stream starts with an 11-bit internal-tag field,
+   ``3'b111`` followed by the 8-bit trigger tag.
+#. The event's regions, in ascending ccol and, within a ccol, ascending qrow.
+   For each region:
+
+   * ccol, 6 bits (1 to 48), only on the first region of a ccol in the event;
+   * islast, 1 bit, set on the last region of its ccol in the event;
+   * isneighbor, 1 bit, set when the qrow is the previous region's qrow + 1 in
+     the same ccol (never on the first region of a ccol);
+   * qrow, 8 bits, omitted when isneighbor is set;
+   * the hit map, plain (16 bits) or binary tree (4 to 30 bits);
+   * the ToT of every hit pixel, 4 bits each, small pixel indices first,
+     omitted in ToT-off mode.
+
+#. For a truncated event only, the truncation marker: the 6-bit code
+   ``110111`` (55) in a ccol position, after a region with islast set or right
+   after the tag.
+
+An empty event is its tag alone, followed by the marker if it is truncated.
+The stream ends with zero padding: a ccol position that reads ``000000``, or
+the end of the stream's last block. No block is added only to hold an end
+code.
+
+A decoder reads 6 bits at each ccol position: ``000000`` ends the stream,
+``111xxx`` starts an internal tag (5 more bits), ``110111`` ends the event as
+truncated, 1 to 48 is a ccol. Codes 49 to 54 and 56 are never sent. When fewer
+than 6 bits of the block remain at a ccol position, the next block decides:
+if it has NS set, or no block follows, the stream has ended.
+
+Hit maps
+^^^^^^^^
+
+Pixel i of a region is row i / 8, column i % 8, so pixels 0 to 7 are row 0
+(written 00 to 07) and 8 to 15 are row 1 (10 to 17).
+
+Plain mode sends the 16-bit map with large indices first: pixel 15 (17)
+first and pixel 0 (00) last.
+
+Binary-tree mode codes each split as a pair (left, right), left being the
+smaller indices, with both parts never empty together:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pair
+     - code
+   * - (0, 1)
+     - ``0``
+   * - (1, 0)
+     - ``10``
+   * - (1, 1)
+     - ``11``
+
+The first pair splits the region into row 0 and row 1. Then the subtree of
+row 0 is sent, if row 0 has a hit, followed by the subtree of row 1. A row's
+subtree is sent level by level: the pair of its halves (columns 0 to 3 and 4
+to 7), then the pairs of the quarters of each non-empty half in column order,
+then the pairs of the single columns of each non-empty quarter in column
+order. A single pixel takes 4 bits and a full region 30.
+
+Example (reference slides "RD53B data encoding and decoding", section
+"Addressing, hit map and ToT in bit stream"): pixels 02, 03, 13 and 14 hit.
+Plain: ``00011000 00001100``. Tree: ``11 10 0 11 11 0 10 0 10``, that is
+the row pair, then row 0 as ``10 0 11`` and row 1 as ``11 0 10 0 10``, 15
+bits in all.
+
+Blocks
+^^^^^^
+
+A stream is cut into 64-bit blocks. Bit 63 is New Stream (NS): 1 on the
+stream's first block and 0 on every other. With chip ID enabled, bits 62:61
+carry the chip ID and each block carries 61 payload bits in bits 60:0;
+otherwise 63 payload bits in bits 62:0. The payload is copied in stream
+order, its first bit in the highest payload bit. The last block is padded
+with zeros. A stream that ends exactly on a payload boundary has no padding
+and no extra block.
+
+Registers
+---------
+
+Addresses are 8 bits and data 16 bits. Configuration registers are
+triplicated and voted. A write outside a field's legal range stores the
+nearest legal value, and read-back shows the stored value. Reads of an
+unmapped address return 0. Writes to an unmapped or read-only address are
+ignored. Counters are 16 bits, saturate at ``16'hFFFF`` and are cleared by a
+write of any value. The C header ``sw/sby_regs.h`` carries the same map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 8 40 12
+
+   * - addr
+     - name
+     - type
+     - fields
+     - reset
+   * - 0x00
+     - FORMAT
+     - RW
+     - [0] TREE (hit-map mode, 1 = binary tree), [1] TOT_EN, [2] CHIPID_EN, [4:3] CHIP_ID
+     - 0x0002
+   * - 0x01
+     - LANES
+     - RW
+     - [1:0] lane code: 0 one lane, 1 two, 2 four (3 is stored as 2)
+     - 0x0000
+   * - 0x02
+     - EVENTS_PER_STREAM
+     - RW
+     - [4:0] N, 1 to 16
+     - 16
+   * - 0x03
+     - HIT_LIMIT
+     - RW
+     - [15:0] hit pixels per event, 0 for no limit
+     - 0
+   * - 0x04
+     - COL_TIMEOUT
+     - RW
+     - [7:0] cycles, 4 to 255
+     - 32
+   * - 0x05
+     - EOC_WATERMARK
+     - RW
+     - [9:0] free region slots, 0 to 512
+     - 192
+   * - 0x06
+     - SERVICE_PERIOD
+     - RW
+     - [7:0] data blocks per read-back block, 1 to 255
+     - 8
+   * - 0x07
+     - POWER
+     - RW
+     - [0] GATE_EN, clock gating on
+     - 0x0001
+   * - 0x10
+     - TRIG_ACCEPTED
+     - counter
+     - accepted triggers
+     - 0
+   * - 0x11
+     - TRIG_REFUSED
+     - counter
+     - triggers refused with 64 in flight
+     - 0
+   * - 0x12
+     - EOC_OVERFLOW
+     - counter
+     - regions dropped by a full end-of-column buffer
+     - 0
+   * - 0x13
+     - COL_TIMEOUTS
+     - counter
+     - columns aborted on timeout
+     - 0
+   * - 0x14
+     - COL_ERRORS
+     - counter
+     - status answers and beats dropped by the checks
+     - 0
+   * - 0x15
+     - HIT_LIMIT_TRUNC
+     - counter
+     - events truncated by the hit limit
+     - 0
+   * - 0x16
+     - CMD_ERRORS
+     - counter
+     - command errors
+     - 0
+   * - 0x17
+     - SEU_CORRECTED
+     - counter
+     - triplicated bits rewritten from the vote
+     - 0
+   * - 0x18
+     - READBACK_DROPPED
+     - counter
+     - reads dropped with the read-back queue full
+     - 0
+   * - 0x19
+     - IN_FLIGHT
+     - RO
+     - [6:0] triggers in flight, 0 to 64
+     - 0
+   * - 0x1A
+     - CHIP_STATUS
+     - RO
+     - [0] command decoder locked
+     - 0
+   * - 0x1F
+     - CHIP_ID_CODE
+     - RO
+     - constant 0x5B01
+     - 0x5B01
+
+Timing of register access:
+
+* A write is applied 2 cycles after its last symbol. A read that follows it
+  on the port returns the new value.
+* A read samples the register 2 cycles after its last symbol.
+* A counter write and an increment in the same cycle leave the counter at
+  zero: the write wins and that increment is lost.
+* The event builder takes a snapshot of FORMAT, LANES, EVENTS_PER_STREAM and
+  HIT_LIMIT when it admits the first event of a stream. A write therefore
+  takes effect at the first stream admitted after it, and never splits a
+  stream. COL_TIMEOUT, EOC_WATERMARK, SERVICE_PERIOD and POWER take effect
+  at once.
+
+Events, streams and truncation
+------------------------------
+
+Stream boundaries. The builder admits events in trigger order. A stream is
+closed after N events, or earlier when the next event is not yet complete in
+every group at the time the stream's current last event is admitted. An idle
+chip therefore never holds an event back. A directed test that lets a
+backlog of complete events build up before the back end drains it must see
+exactly N events per stream (the last stream may be shorter).
+
+Hit limit. With ``HIT_LIMIT`` L > 0, the hit pixels of an event are counted
+in stream order. The first region that would bring the count above L, and
+every later region of that event, are dropped, the event carries the
+truncation marker and ``HIT_LIMIT_TRUNC`` counts one. islast and isneighbor
+are derived after the limit, from the surviving regions.
+
+Truncation causes. An event carries the marker for exactly these causes: a
+column timeout or a dropped beat in its readout, an end-of-column overflow,
+the hit limit, or a clear. An event that carries the marker holds a subset of
+its hits.
+
+Clear
+-----
+
+A clear command drops every region held in the block, aborts every column
+and raises ``o_mat_clear`` for one cycle, which also drops the marks of a
+trigger strobed in the same cycle. Registers keep their values. Every trigger
+accepted before the clear still produces exactly one event, in order:
+
+* The event the builder is sending is finished with the marker. If the last
+  region it sent has islast clear, the builder first sends the region that
+  follows it in the same ccol, which it already holds, with islast set, so
+  that the stream stays decodable. Only the regions behind it are dropped.
+* Every other trigger in flight at the clear leaves as an empty truncated
+  event: its tag and the marker.
+
+Triggers accepted after the clear are read out normally.
+
+Reset
+-----
+
+``i_rst_n`` resets all state. While it is low: no lane is valid, no column
+request or trigger strobe is given, ``o_mat_clear`` is high, every clock
+branch is enabled (the reset is synchronous), and no input is acted on.
+After reset the decoder is unlocked, no trigger is in flight, the registers
+hold their reset values, lane 0 is active and presents idle blocks from the
+first cycle after reset, and lanes 1 to 3 are powered down. A command whose
+symbols straddle the end of reset is not decoded: the decoder needs sync
+first.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - trigger with 64 in flight and a retirement in the same cycle
+     - the trigger is refused
+   * - clear and the strobe of an earlier trigger in one cycle
+     - the trigger's marks are dropped, and it leaves as an empty truncated
+       event
+   * - status answer and region beat of one column in one cycle
+     - both are taken
+   * - beats from two columns of a group in one cycle
+     - the beat of the column being read is kept, the other dropped and
+       counted, and the segment flagged truncated
+   * - counter write and increment in one cycle
+     - the counter reads zero afterwards
+   * - register write during a stream
+     - takes effect at the next stream admitted
+   * - lane-count change with blocks queued
+     - the queued blocks of the old format leave on their lanes first, then
+       markers, then the new deal from lane 0
+   * - read-back and data blocks waiting together
+     - one read-back block per SERVICE_PERIOD data blocks
+   * - clear in the middle of a ccol
+     - the ccol is closed with its held region before the marker

@@ -1,0 +1,236 @@
+// Types, widths, field codes and register map shared by every Sibuyan-ROC unit.
+package sby_pkg;
+
+  // MATRIX GEOMETRY
+  localparam int unsigned NUM_CCOL = 48;
+  localparam int unsigned NUM_GROUPS = 8;
+  localparam int unsigned CCOL_PER_GROUP = 6;
+  localparam int unsigned NUM_QROW = 192;
+  localparam int unsigned CCOL_W = 6;  // stream ccol, 1 to 48
+  localparam int unsigned GCOL_W = 3;  // column within a group, 0 to 5
+  localparam int unsigned GROUP_W = 3;
+  localparam int unsigned QROW_W = 8;
+  localparam int unsigned HITMAP_W = 16;  // bit i is pixel (i / 8, i % 8)
+  localparam int unsigned TOT_W = 4;
+  localparam int unsigned TOTS_W = 64;  // nibble i is the ToT of pixel i
+
+  // TAGS
+  localparam int unsigned TAG_W = 8;  // trigger tag, carried by the stream
+  localparam int unsigned ITAG_W = 6;  // internal tag, never in the stream
+  localparam int unsigned ITAGL_W = 7;  // ITAG with its lap bit on top
+  localparam int unsigned MAX_IN_FLIGHT = 64;
+  localparam int unsigned IN_FLIGHT_W = 7;
+
+  // COMMAND SYMBOLS
+  localparam logic [7:0] SYM_IDLE = 8'h6A;
+  localparam logic [7:0] SYM_SYNC = 8'h81;
+  localparam logic [7:0] SYM_TRIG = 8'h2B;
+  localparam logic [7:0] SYM_RD = 8'h2D;
+  localparam logic [7:0] SYM_WR = 8'h33;
+  localparam logic [7:0] SYM_CLR = 8'h35;
+  localparam logic [3:0] SYM_DATA_HI = 4'h4;  // data symbol is 8'h4N, nibble N
+  localparam int unsigned REG_ADDR_W = 8;
+  localparam int unsigned REG_DATA_W = 16;
+
+  // STREAM FIELDS
+  localparam int unsigned BLOCK_W = 64;
+  localparam int unsigned PAYLOAD_W = 63;
+  localparam int unsigned PAYLOAD_CHIPID_W = 61;
+  localparam int unsigned CHIPID_W = 2;
+  localparam int unsigned CHUNK_LEN_W = 6;
+  localparam int unsigned ITAG_FIELD_W = 11;  // 3'b111 + trigger tag
+  localparam logic [2:0] ITAG_FIELD_PREFIX = 3'b111;
+  localparam logic [CCOL_W-1:0] CCOL_END = 6'd0;  // zero padding ends a stream
+  localparam logic [CCOL_W-1:0] CCOL_TRUNC = 6'd55;  // truncated-event marker
+  localparam int unsigned HMAP_CODE_W = 30;
+  localparam int unsigned HMAP_LEN_W = 5;
+  localparam int unsigned TOT_LEN_W = 7;
+  localparam int unsigned REGION_REC_MAX_W = 110;
+
+  // LANES AND CONTROL BLOCKS
+  localparam int unsigned NUM_LANES = 4;
+  localparam int unsigned LANE_CODE_W = 2;
+  localparam logic [1:0] LANES_1 = 2'd0;
+  localparam logic [1:0] LANES_2 = 2'd1;
+  localparam logic [1:0] LANES_4 = 2'd2;
+  localparam logic [7:0] CTRL_IDLE = 8'h01;
+  localparam logic [7:0] CTRL_READBACK = 8'h02;
+  localparam logic [7:0] CTRL_FORMAT = 8'h03;
+  localparam int unsigned READBACK_DEPTH = 4;
+  localparam int unsigned SERDES_PERIOD = 4;
+
+  // EOC BUFFER
+  localparam int unsigned EOC_ROWS = 256;
+  localparam int unsigned EOC_ADDR_W = 8;
+  localparam int unsigned EOC_ROW_W = 192;
+  localparam int unsigned EOC_MACROS = 3;
+  localparam int unsigned EOC_MACRO_W = 64;
+  localparam int unsigned EOC_SLOTS = 2 * EOC_ROWS;
+  localparam int unsigned EOC_FREE_W = 10;  // 0 to 512 free region slots
+  localparam int unsigned EOC_VIEW = 4;  // entries shown to the builder
+  localparam int unsigned POP_W = 3;  // 0 to 4 entries popped per cycle
+
+  // BACK END
+  localparam int unsigned BEAT_SLOTS = 4;
+  localparam int unsigned EPS_W = 5;  // events per stream, 1 to 16
+  localparam int unsigned MAX_EPS = 16;
+  localparam int unsigned HIT_LIMIT_W = 16;
+
+  // REGISTER MAP
+  localparam logic [7:0] REG_FORMAT = 8'h00;
+  localparam logic [7:0] REG_LANES = 8'h01;
+  localparam logic [7:0] REG_EVENTS_PER_STREAM = 8'h02;
+  localparam logic [7:0] REG_HIT_LIMIT = 8'h03;
+  localparam logic [7:0] REG_COL_TIMEOUT = 8'h04;
+  localparam logic [7:0] REG_EOC_WATERMARK = 8'h05;
+  localparam logic [7:0] REG_SERVICE_PERIOD = 8'h06;
+  localparam logic [7:0] REG_POWER = 8'h07;
+  localparam logic [7:0] REG_TRIG_ACCEPTED = 8'h10;
+  localparam logic [7:0] REG_TRIG_REFUSED = 8'h11;
+  localparam logic [7:0] REG_EOC_OVERFLOW = 8'h12;
+  localparam logic [7:0] REG_COL_TIMEOUTS = 8'h13;
+  localparam logic [7:0] REG_COL_ERRORS = 8'h14;
+  localparam logic [7:0] REG_HIT_LIMIT_TRUNC = 8'h15;
+  localparam logic [7:0] REG_CMD_ERRORS = 8'h16;
+  localparam logic [7:0] REG_SEU_CORRECTED = 8'h17;
+  localparam logic [7:0] REG_READBACK_DROPPED = 8'h18;
+  localparam logic [7:0] REG_IN_FLIGHT = 8'h19;
+  localparam logic [7:0] REG_CHIP_STATUS = 8'h1A;
+  localparam logic [7:0] REG_CHIP_ID_CODE = 8'h1F;
+  localparam logic [15:0] CHIP_ID_CODE = 16'h5B01;
+
+  localparam logic [15:0] RST_FORMAT = 16'h0002;  // plain, ToT on, no chip ID
+  localparam logic [15:0] RST_LANES = 16'h0000;
+  localparam logic [15:0] RST_EVENTS_PER_STREAM = 16'd16;
+  localparam logic [15:0] RST_HIT_LIMIT = 16'd0;
+  localparam logic [15:0] RST_COL_TIMEOUT = 16'd32;
+  localparam logic [15:0] RST_EOC_WATERMARK = 16'd192;
+  localparam logic [15:0] RST_SERVICE_PERIOD = 16'd8;
+  localparam logic [15:0] RST_POWER = 16'h0001;
+  localparam int unsigned MIN_COL_TIMEOUT = 4;
+
+  // CLOCK BRANCHES
+  localparam int unsigned BR_SEQ = 0;  // 8 branches, one per group
+  localparam int unsigned BR_EOC = 8;  // 8 branches, one per group
+  localparam int unsigned BR_BUILDER = 16;
+  localparam int unsigned BR_ENCODE = 17;  // hit-map encoder and ToT packer
+  localparam int unsigned BR_ASSEMBLER = 18;
+  localparam int unsigned BR_SPLITTER = 19;
+  localparam int unsigned BR_DISTRIB = 20;
+  localparam int unsigned BR_FRAMER = 21;  // 4 branches, one per lane
+  localparam int unsigned BR_TRIG_TABLE = 25;
+  localparam int unsigned BR_REGS = 26;
+  localparam int unsigned NUM_BRANCHES = 27;
+
+  // TYPES
+  typedef logic [ITAGL_W-1:0] itagl_t;
+
+  typedef struct packed {
+    logic [LANE_CODE_W-1:0] lane_code;
+    logic [CHIPID_W-1:0] chip_id;
+    logic chipid_en;
+    logic tot_en;
+    logic tree;
+  } sby_fmt_t;
+
+  typedef struct packed {
+    sby_fmt_t fmt;
+    logic [EPS_W-1:0] events_per_stream;
+    logic [HIT_LIMIT_W-1:0] hit_limit;
+    logic [7:0] col_timeout;
+    logic [EOC_FREE_W-1:0] eoc_watermark;
+    logic [7:0] service_period;
+    logic gate_en;
+  } sby_cfg_t;
+
+  // Sequencer to EoC buffer, at most one per cycle, never back-pressured.
+  typedef struct packed {
+    itagl_t itag;
+    logic has_region;
+    logic [GCOL_W-1:0] gcol;
+    logic [QROW_W-1:0] qrow;
+    logic [HITMAP_W-1:0] hitmap;
+    logic [TOTS_W-1:0] tot;
+    logic seg_end;
+    logic seg_trunc;
+  } sby_eoc_wr_t;
+
+  // EoC buffer to builder. A truncated segment ends with a flag-only entry.
+  typedef struct packed {
+    itagl_t itag;
+    logic flag_only;
+    logic [GCOL_W-1:0] gcol;
+    logic [QROW_W-1:0] qrow;
+    logic [HITMAP_W-1:0] hitmap;
+    logic [TOTS_W-1:0] tot;
+    logic seg_end;
+  } sby_entry_t;
+
+  // One slot of a back-end beat: optional event start, optional region,
+  // optional event end, in that order.
+  typedef struct packed {
+    logic valid;
+    logic ev_start;
+    logic first_in_stream;
+    logic [TAG_W-1:0] tag;
+    logic has_region;
+    logic [CCOL_W-1:0] ccol;
+    logic first_in_ccol;
+    logic [QROW_W-1:0] qrow;
+    logic islast;
+    logic isneighbor;
+    logic [HITMAP_W-1:0] hitmap;
+    logic [TOTS_W-1:0] tot;
+    logic ev_end;
+    logic ev_trunc;
+    logic stream_end;
+    logic [HMAP_CODE_W-1:0] hmap_code;  // right-aligned, bit len-1 sent first
+    logic [HMAP_LEN_W-1:0] hmap_len;
+    logic [TOTS_W-1:0] tot_field;  // right-aligned, bit len-1 sent first
+    logic [TOT_LEN_W-1:0] tot_len;
+  } sby_slot_t;
+
+  typedef struct packed {
+    sby_fmt_t fmt;
+    sby_slot_t [BEAT_SLOTS-1:0] slot;
+  } sby_beat_t;
+
+  // Payload chunk, left-aligned: data[62] is sent first.
+  typedef struct packed {
+    sby_fmt_t fmt;
+    logic first;
+    logic last;
+    logic [CHUNK_LEN_W-1:0] len;
+    logic [PAYLOAD_W-1:0] data;
+  } sby_chunk_t;
+
+  typedef struct packed {
+    sby_fmt_t fmt;
+    logic first;
+    logic last;
+    logic [BLOCK_W-1:0] data;
+  } sby_block_t;
+
+  typedef struct packed {
+    logic [REG_ADDR_W-1:0] addr;
+    logic [REG_DATA_W-1:0] data;
+  } sby_readback_t;
+
+  // HELPERS
+  function automatic logic [2:0] lanes_active(input logic [LANE_CODE_W-1:0] code);
+    case (code)
+      LANES_1: lanes_active = 3'd1;
+      LANES_2: lanes_active = 3'd2;
+      default: lanes_active = 3'd4;
+    endcase
+  endfunction
+
+  // True when ITAG a was allocated before b. Both must lie within one
+  // window of 64 in-flight ITAGs, so the distance is 1 to 64.
+  function automatic logic itag_older(input itagl_t a, input itagl_t b);
+    itagl_t diff;
+    diff = b - a;
+    itag_older = (diff != '0) && (diff <= itagl_t'(MAX_IN_FLIGHT));
+  endfunction
+
+endpackage

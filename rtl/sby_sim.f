@@ -1,0 +1,2 @@
+-f rtl/sby_rtl.f
+rtl/sim/RM_IHPSG13_1P_256x64_c2_bm_bist.sv

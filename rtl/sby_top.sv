@@ -1,0 +1,359 @@
+// Sibuyan-ROC readout periphery: command port to four output lanes.
+module sby_top
+  import sby_pkg::*;
+(
+  input  logic                                    i_clk,
+  input  logic                                    i_rst_n,
+  input  logic                                    i_test_mode,
+  // COMMAND PORT
+  input  logic [7:0]                              i_cmd,
+  // MATRIX CONTROL
+  output logic                                    o_mat_trig,
+  output itagl_t                                  o_mat_trig_itag,
+  output logic                                    o_mat_clear,
+  // COLUMN BUSES
+  output logic   [NUM_GROUPS-1:0]                 o_col_probe,
+  output itagl_t [NUM_GROUPS-1:0]                 o_col_probe_itag,
+  output logic   [  NUM_CCOL-1:0]                 o_col_read,
+  output itagl_t [NUM_GROUPS-1:0]                 o_col_read_itag,
+  output logic   [  NUM_CCOL-1:0]                 o_col_abort,
+  output itagl_t [NUM_GROUPS-1:0]                 o_col_abort_itag,
+  input  logic   [  NUM_CCOL-1:0]                 i_col_stat_valid,
+  input  logic   [  NUM_CCOL-1:0]                 i_col_stat_hits,
+  input  itagl_t [  NUM_CCOL-1:0]                 i_col_stat_itag,
+  input  logic   [  NUM_CCOL-1:0]                 i_col_beat_valid,
+  input  itagl_t [  NUM_CCOL-1:0]                 i_col_beat_itag,
+  input  logic   [  NUM_CCOL-1:0][  QROW_W-1:0]   i_col_beat_qrow,
+  input  logic   [  NUM_CCOL-1:0][HITMAP_W-1:0]   i_col_beat_hitmap,
+  input  logic   [  NUM_CCOL-1:0][  TOTS_W-1:0]   i_col_beat_tot,
+  input  logic   [  NUM_CCOL-1:0]                 i_col_beat_last,
+  // LANES
+  output logic   [ NUM_LANES-1:0]                 o_lane_valid,
+  output logic   [ NUM_LANES-1:0][ BLOCK_W-1:0]   o_lane_data,
+  output logic   [ NUM_LANES-1:0]                 o_lane_ctrl,
+  input  logic   [ NUM_LANES-1:0]                 i_lane_ready,
+  output logic   [ NUM_LANES-1:0]                 o_lane_pd
+);
+
+  // CLOCK BRANCHES
+  logic [NUM_BRANCHES-1:0] clk_req;
+  logic [NUM_BRANCHES-1:0] clk_en;
+  logic [NUM_BRANCHES-1:0] gclk;
+
+  // COMMANDS AND TRIGGERS
+  logic trig_valid;
+  logic [TAG_W-1:0] trig_tag;
+  logic reg_wr;
+  logic reg_rd;
+  logic [REG_ADDR_W-1:0] reg_addr;
+  logic [REG_DATA_W-1:0] reg_wdata;
+  logic clear;
+  logic cmd_locked;
+  logic cmd_error;
+
+  itagl_t alloc_ptr;
+  itagl_t retire_ptr;
+  logic [IN_FLIGHT_W-1:0] in_flight;
+  logic [2:0] retire_cnt;
+  logic [BEAT_SLOTS-1:0][ITAG_W-1:0] tag_rd_itag;
+  logic [BEAT_SLOTS-1:0][TAG_W-1:0] tag_rd_tag;
+  logic trig_accepted;
+  logic trig_refused;
+  logic trig_seu;
+
+  // CONFIGURATION AND READ-BACK
+  sby_cfg_t cfg;
+  logic rb_valid;
+  sby_readback_t rb;
+  logic rb_full;
+
+  // FRONT END
+  logic [NUM_GROUPS-1:0] eoc_wr_valid;
+  sby_eoc_wr_t [NUM_GROUPS-1:0] eoc_wr;
+  logic [NUM_GROUPS-1:0][EOC_FREE_W-1:0] eoc_free;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] ent_valid;
+  sby_entry_t [NUM_GROUPS-1:0][EOC_VIEW-1:0] ent;
+  logic [NUM_GROUPS-1:0][POP_W-1:0] ent_pop;
+  itagl_t [NUM_GROUPS-1:0] commit_ptr;
+  logic [NUM_GROUPS-1:0] eoc_empty;
+  logic [NUM_GROUPS-1:0] eoc_overflow;
+  logic [NUM_GROUPS-1:0][2:0] col_timeouts;
+  logic [NUM_GROUPS-1:0][2:0] col_errors;
+
+  // BACK END
+  logic hit_limit_trunc;
+  logic build_valid;
+  logic build_ready;
+  sby_beat_t build_beat;
+  logic enc_valid;
+  logic enc_ready;
+  sby_beat_t enc_beat;
+  logic pack_valid;
+  logic pack_ready;
+  sby_beat_t pack_beat;
+  logic chunk_valid;
+  logic chunk_ready;
+  sby_chunk_t chunk;
+  logic block_valid;
+  logic block_ready;
+  sby_block_t block;
+
+  // LANES
+  logic [NUM_LANES-1:0] fr_valid;
+  logic [NUM_LANES-1:0][BLOCK_W-1:0] fr_data;
+  logic [NUM_LANES-1:0] fr_ctrl;
+  logic [NUM_LANES-1:0] fr_ready;
+  logic [NUM_LANES-1:0] fr_empty;
+  logic [NUM_LANES-1:0] lane_pd;
+
+  // COMMAND DECODER
+  sby_cmd_decoder u_cmd_decoder (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_cmd        (i_cmd),
+    .o_trig_valid (trig_valid),
+    .o_trig_tag   (trig_tag),
+    .o_reg_wr     (reg_wr),
+    .o_reg_rd     (reg_rd),
+    .o_reg_addr   (reg_addr),
+    .o_reg_wdata  (reg_wdata),
+    .o_clear      (clear),
+    .o_mat_clear  (o_mat_clear),
+    .o_locked     (cmd_locked),
+    .o_cmd_error  (cmd_error)
+  );
+
+  // TRIGGER MANAGER
+  sby_trigger_mgr u_trigger_mgr (
+    .i_clk           (gclk[BR_TRIG_TABLE]),
+    .i_rst_n         (i_rst_n),
+    .i_trig_valid    (trig_valid),
+    .i_trig_tag      (trig_tag),
+    .i_retire_cnt    (retire_cnt),
+    .i_tag_rd_itag   (tag_rd_itag),
+    .o_tag_rd_tag    (tag_rd_tag),
+    .o_alloc_ptr     (alloc_ptr),
+    .o_retire_ptr    (retire_ptr),
+    .o_in_flight     (in_flight),
+    .o_mat_trig      (o_mat_trig),
+    .o_mat_trig_itag (o_mat_trig_itag),
+    .o_accepted      (trig_accepted),
+    .o_refused       (trig_refused),
+    .o_seu_corrected (trig_seu),
+    .o_clk_req       (clk_req[BR_TRIG_TABLE])
+  );
+
+  // REGISTERS
+  sby_regs u_regs (
+    .i_clk             (gclk[BR_REGS]),
+    .i_rst_n           (i_rst_n),
+    .i_wr              (reg_wr),
+    .i_rd              (reg_rd),
+    .i_addr            (reg_addr),
+    .i_wdata           (reg_wdata),
+    .o_cfg             (cfg),
+    .i_trig_accepted   (trig_accepted),
+    .i_trig_refused    (trig_refused),
+    .i_eoc_overflow    (eoc_overflow),
+    .i_col_timeouts    (col_timeouts),
+    .i_col_errors      (col_errors),
+    .i_hit_limit_trunc (hit_limit_trunc),
+    .i_cmd_error       (cmd_error),
+    .i_trig_seu        (trig_seu),
+    .i_in_flight       (in_flight),
+    .i_cmd_locked      (cmd_locked),
+    .o_rb_valid        (rb_valid),
+    .o_rb              (rb),
+    .i_rb_full         (rb_full),
+    .o_clk_req         (clk_req[BR_REGS])
+  );
+
+  // COLUMN GROUPS
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    localparam int unsigned C0 = g * CCOL_PER_GROUP;
+
+    sby_col_seq #(
+      .GROUP (g)
+    ) u_col_seq (
+      .i_clk           (gclk[BR_SEQ+g]),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (clear),
+      .i_alloc_ptr     (alloc_ptr),
+      .i_head_ptr      (retire_ptr),
+      .i_cfg_timeout   (cfg.col_timeout),
+      .i_cfg_watermark (cfg.eoc_watermark),
+      .o_probe         (o_col_probe[g]),
+      .o_probe_itag    (o_col_probe_itag[g]),
+      .o_read          (o_col_read[C0+:CCOL_PER_GROUP]),
+      .o_read_itag     (o_col_read_itag[g]),
+      .o_abort         (o_col_abort[C0+:CCOL_PER_GROUP]),
+      .o_abort_itag    (o_col_abort_itag[g]),
+      .i_stat_valid    (i_col_stat_valid[C0+:CCOL_PER_GROUP]),
+      .i_stat_hits     (i_col_stat_hits[C0+:CCOL_PER_GROUP]),
+      .i_stat_itag     (i_col_stat_itag[C0+:CCOL_PER_GROUP]),
+      .i_beat_valid    (i_col_beat_valid[C0+:CCOL_PER_GROUP]),
+      .i_beat_itag     (i_col_beat_itag[C0+:CCOL_PER_GROUP]),
+      .i_beat_qrow     (i_col_beat_qrow[C0+:CCOL_PER_GROUP]),
+      .i_beat_hitmap   (i_col_beat_hitmap[C0+:CCOL_PER_GROUP]),
+      .i_beat_tot      (i_col_beat_tot[C0+:CCOL_PER_GROUP]),
+      .i_beat_last     (i_col_beat_last[C0+:CCOL_PER_GROUP]),
+      .o_wr_valid      (eoc_wr_valid[g]),
+      .o_wr            (eoc_wr[g]),
+      .i_free_slots    (eoc_free[g]),
+      .o_timeouts      (col_timeouts[g]),
+      .o_errors        (col_errors[g]),
+      .o_clk_req       (clk_req[BR_SEQ+g])
+    );
+
+    sby_eoc_buffer u_eoc_buffer (
+      .i_clk        (gclk[BR_EOC+g]),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (clear),
+      .i_alloc_ptr  (alloc_ptr),
+      .i_wr_valid   (eoc_wr_valid[g]),
+      .i_wr         (eoc_wr[g]),
+      .o_free_slots (eoc_free[g]),
+      .o_ent_valid  (ent_valid[g]),
+      .o_ent        (ent[g]),
+      .i_pop        (ent_pop[g]),
+      .o_commit_ptr (commit_ptr[g]),
+      .o_empty      (eoc_empty[g]),
+      .o_overflow   (eoc_overflow[g]),
+      .o_clk_req    (clk_req[BR_EOC+g])
+    );
+  end
+
+  // EVENT BUILDER
+  sby_event_builder u_event_builder (
+    .i_clk             (gclk[BR_BUILDER]),
+    .i_rst_n           (i_rst_n),
+    .i_clear           (clear),
+    .i_alloc_ptr       (alloc_ptr),
+    .i_retire_ptr      (retire_ptr),
+    .i_cfg             (cfg),
+    .i_ent_valid       (ent_valid),
+    .i_ent             (ent),
+    .o_pop             (ent_pop),
+    .i_commit_ptr      (commit_ptr),
+    .i_eoc_empty       (eoc_empty),
+    .o_tag_rd_itag     (tag_rd_itag),
+    .i_tag_rd_tag      (tag_rd_tag),
+    .o_retire_cnt      (retire_cnt),
+    .o_hit_limit_trunc (hit_limit_trunc),
+    .o_valid           (build_valid),
+    .o_beat            (build_beat),
+    .i_ready           (build_ready),
+    .o_clk_req         (clk_req[BR_BUILDER])
+  );
+
+  // HIT-MAP ENCODER
+  // The encoder and the ToT packer share one branch.
+  logic enc_clk_req;
+  logic pack_clk_req;
+
+  assign clk_req[BR_ENCODE] = enc_clk_req | pack_clk_req;
+
+  sby_hitmap_encoder u_hitmap_encoder (
+    .i_clk     (gclk[BR_ENCODE]),
+    .i_rst_n   (i_rst_n),
+    .i_valid   (build_valid),
+    .i_beat    (build_beat),
+    .o_ready   (build_ready),
+    .o_valid   (enc_valid),
+    .o_beat    (enc_beat),
+    .i_ready   (enc_ready),
+    .o_clk_req (enc_clk_req)
+  );
+
+  // TOT PACKER
+  sby_tot_packer u_tot_packer (
+    .i_clk     (gclk[BR_ENCODE]),
+    .i_rst_n   (i_rst_n),
+    .i_valid   (enc_valid),
+    .i_beat    (enc_beat),
+    .o_ready   (enc_ready),
+    .o_valid   (pack_valid),
+    .o_beat    (pack_beat),
+    .i_ready   (pack_ready),
+    .o_clk_req (pack_clk_req)
+  );
+
+  // STREAM ASSEMBLER
+  sby_stream_assembler u_stream_assembler (
+    .i_clk     (gclk[BR_ASSEMBLER]),
+    .i_rst_n   (i_rst_n),
+    .i_valid   (pack_valid),
+    .i_beat    (pack_beat),
+    .o_ready   (pack_ready),
+    .o_valid   (chunk_valid),
+    .o_chunk   (chunk),
+    .i_ready   (chunk_ready),
+    .o_clk_req (clk_req[BR_ASSEMBLER])
+  );
+
+  // BLOCK SPLITTER
+  sby_block_splitter u_block_splitter (
+    .i_clk     (gclk[BR_SPLITTER]),
+    .i_rst_n   (i_rst_n),
+    .i_valid   (chunk_valid),
+    .i_chunk   (chunk),
+    .o_ready   (chunk_ready),
+    .o_valid   (block_valid),
+    .o_block   (block),
+    .i_ready   (block_ready),
+    .o_clk_req (clk_req[BR_SPLITTER])
+  );
+
+  // LANE DISTRIBUTOR
+  sby_lane_distributor u_lane_distributor (
+    .i_clk            (gclk[BR_DISTRIB]),
+    .i_rst_n          (i_rst_n),
+    .i_service_period (cfg.service_period),
+    .i_valid          (block_valid),
+    .i_block          (block),
+    .o_ready          (block_ready),
+    .i_rb_valid       (rb_valid),
+    .i_rb             (rb),
+    .o_rb_full        (rb_full),
+    .o_fr_valid       (fr_valid),
+    .o_fr_data        (fr_data),
+    .o_fr_ctrl        (fr_ctrl),
+    .i_fr_ready       (fr_ready),
+    .i_fr_empty       (fr_empty),
+    .o_lane_pd        (lane_pd),
+    .o_clk_req        (clk_req[BR_DISTRIB])
+  );
+
+  // LANE FRAMERS
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    sby_lane_framer u_lane_framer (
+      .i_clk        (gclk[BR_FRAMER+l]),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (fr_valid[l]),
+      .i_data       (fr_data[l]),
+      .i_ctrl       (fr_ctrl[l]),
+      .o_ready      (fr_ready[l]),
+      .i_pd         (lane_pd[l]),
+      .o_empty      (fr_empty[l]),
+      .o_lane_valid (o_lane_valid[l]),
+      .o_lane_data  (o_lane_data[l]),
+      .o_lane_ctrl  (o_lane_ctrl[l]),
+      .i_lane_ready (i_lane_ready[l]),
+      .o_clk_req    (clk_req[BR_FRAMER+l])
+    );
+  end
+
+  assign o_lane_pd = lane_pd;
+
+  // POWER CONTROLLER
+  sby_power_ctrl u_power_ctrl (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_test_mode (i_test_mode),
+    .i_gate_en   (cfg.gate_en),
+    .i_req       (clk_req),
+    .o_en        (clk_en),
+    .o_gclk      (gclk)
+  );
+
+endmodule
