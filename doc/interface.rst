@@ -231,7 +231,8 @@ column is legal. A column that does not answer is handled by the timeout.
   a time, and only for a column whose status said hits. The column sends its
   regions for that ITAGL one per cycle, in ascending qrow order, with the
   echoed ITAGL, the last one with ``i_col_beat_last``. The first beat comes
-  two cycles after the read in nominal operation. A column drain is never
+  two cycles after the read in nominal operation. A region always has at
+  least one hit, so a beat's hit map is never zero. A column drain is never
   stalled by the block once it starts. Gaps between beats are legal.
 * Abort. The group raises ``o_col_abort[c]`` with an ITAGL. The column drops
   all its marks and any drain for that ITAGL. Beats it had already launched
@@ -327,7 +328,7 @@ Per event:
 
    * ccol, 6 bits (1 to 48), only on the first region of a ccol in the event;
    * islast, 1 bit, set on the last region of its ccol in the event;
-   * isneighbor, 1 bit, set when the qrow is the previous region's qrow + 1 in
+   * isneighbor, 1 bit, set exactly when the qrow is the previous region's qrow + 1 in
      the same ccol (never on the first region of a ccol);
    * qrow, 8 bits, omitted when isneighbor is set;
    * the hit map, plain (16 bits) or binary tree (4 to 30 bits);
@@ -345,7 +346,7 @@ code.
 
 A decoder reads 6 bits at each ccol position: ``000000`` ends the stream,
 ``111xxx`` starts an internal tag (5 more bits), ``110111`` ends the event as
-truncated, 1 to 48 is a ccol. Codes 49 to 54 and 56 are never sent. When fewer
+truncated, 1 to 48 is a ccol. Codes 49 to 54 are never sent. When fewer
 than 6 bits of the block remain at a ccol position, the next block decides:
 if it has NS set, or no block follows, the stream has ended.
 
@@ -378,7 +379,7 @@ row 0 is sent, if row 0 has a hit, followed by the subtree of row 1. A row's
 subtree is sent level by level: the pair of its halves (columns 0 to 3 and 4
 to 7), then the pairs of the quarters of each non-empty half in column order,
 then the pairs of the single columns of each non-empty quarter in column
-order. A single pixel takes 4 bits and a full region 30.
+order. A single pixel takes 4 to 8 bits and a full region 30.
 
 Example (reference slides "RD53B data encoding and decoding", section
 "Addressing, hit map and ToT in bit stream"): pixels 02, 03, 13 and 14 hit.

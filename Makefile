@@ -1,0 +1,65 @@
+# Sibuyan-ROC build and test targets.
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+
+BUILD := build
+RTL_F := rtl/sby_rtl.f
+SIM_F := rtl/sby_sim.f
+VERILATOR := verilator
+VL_INC := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include
+SIM_FLAGS := --binary --assert --timing -j 0 -Wno-fatal --x-assign unique --x-initial unique \
+	-CFLAGS "-O2 -I$(CURDIR)/dv/model" -O2
+UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler
+
+.PHONY: all lint elab test test-model test-units test-top mutants clean
+
+all: lint elab test
+
+# LINT
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(SIM_F) rtl/sby_lint.vlt --top-module sby_top
+	slang -f $(SIM_F) --top sby_top -q
+	@echo "lint: verilator -Wall and slang clean"
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: no unintended latch, loop, undriven or multiply driven net"
+
+# TESTS
+test: test-model test-units test-top
+	@./dv/run_tests.sh $(BUILD)/tests.list dv/tests/known_failures.txt
+
+$(BUILD)/model/test_model: dv/model/test_model.c dv/model/sby_model.c dv/model/sby_model.h
+	@mkdir -p $(dir $@)
+	gcc -O2 -std=c11 -Wall -Wextra -Werror -o $@ dv/model/test_model.c dv/model/sby_model.c
+
+test-model: $(BUILD)/model/test_model
+	@mkdir -p $(BUILD)
+	@echo "model $(BUILD)/model/test_model && echo 'TEST model PASS'" > $(BUILD)/tests.list
+
+test-units: test-model
+	@for u in $(UNITS); do \
+	  $(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/unit/$$u -f $(SIM_F) -f dv/unit/$$u/files.f \
+	    --top-module tb_$$u >$(BUILD)/unit_$$u.build.log 2>&1 \
+	    || { echo "build of unit testbench $$u failed, see $(BUILD)/unit_$$u.build.log"; exit 1; }; \
+	  for s in 1 2 3; do \
+	    echo "unit_$${u}_s$$s $(BUILD)/unit/$$u/Vtb_$$u +verilator+rand+reset+2 +verilator+seed+$$s +SEED=$$s" >> $(BUILD)/tests.list; \
+	  done; \
+	done
+
+test-top: test-units
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -f $(SIM_F) -f dv/tb/files.f --top-module tb_top \
+	  >$(BUILD)/top.build.log 2>&1 || { echo "build of tb_top failed, see $(BUILD)/top.build.log"; tail -20 $(BUILD)/top.build.log; exit 1; }
+	@while read -r name seed args; do \
+	  [[ -z "$$name" || "$$name" == \#* ]] && continue; \
+	  echo "top_$${name}_s$$seed $(BUILD)/top/Vtb_top +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $$args" >> $(BUILD)/tests.list; \
+	done < dv/tests/top_tests.txt
+
+# MUTANTS
+mutants:
+	./dv/mutants/run_mutants.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,96 @@
+#define SBY_MODEL_DPI
+#include "svdpi.h"
+#include "sby_model.h"
+
+/* 64-bit vectors are two 32-bit words, low word first */
+static uint64_t vec64_get(const svBitVecVal *vec) {
+  return (uint64_t)vec[0] | ((uint64_t)vec[1] << 32);
+}
+
+static void vec64_put(svBitVecVal *vec, uint64_t value) {
+  vec[0] = (svBitVecVal)(value & 0xffffffffu);
+  vec[1] = (svBitVecVal)(value >> 32);
+}
+
+/* ENCODER */
+void sby_enc_stream_begin(int tree, int tot_en, int chipid_en, int chip_id,
+                          int hit_limit) {
+  sby_model_enc_stream_begin(tree, tot_en, chipid_en, chip_id, hit_limit);
+}
+
+void sby_enc_event_begin(int tag) { sby_model_enc_event_begin(tag); }
+
+void sby_enc_region(int ccol, int qrow, int hitmap, const svBitVecVal *tot) {
+  sby_model_enc_region(ccol, qrow, hitmap, vec64_get(tot));
+}
+
+int sby_enc_event_end(int truncated) {
+  return sby_model_enc_event_end(truncated);
+}
+
+int sby_enc_stream_end(void) { return sby_model_enc_stream_end(); }
+
+void sby_enc_get_block(int index, svBitVecVal *block) {
+  vec64_put(block, sby_model_enc_get_block(index));
+}
+
+int sby_enc_stream_bits(void) { return sby_model_enc_stream_bits(); }
+
+int sby_enc_hitmap(int tree, int hitmap, svBitVecVal *code) {
+  uint32_t value = 0;
+  int length = sby_model_enc_hitmap(tree, hitmap, &value);
+  code[0] = (svBitVecVal)value;
+  return length;
+}
+
+int sby_enc_tot(int tot_en, int hitmap, const svBitVecVal *tot,
+                svBitVecVal *field) {
+  uint64_t value = 0;
+  int length = sby_model_enc_tot(tot_en, hitmap, vec64_get(tot), &value);
+  vec64_put(field, value);
+  return length;
+}
+
+/* DECODER */
+void sby_dec_reset(void) { sby_model_dec_reset(); }
+
+void sby_dec_format(int tree, int tot_en, int chipid_en) {
+  sby_model_dec_format(tree, tot_en, chipid_en);
+}
+
+int sby_dec_block(const svBitVecVal *block) {
+  return sby_model_dec_block(vec64_get(block));
+}
+
+void sby_dec_flush(void) { sby_model_dec_flush(); }
+
+int sby_dec_num_events(void) { return sby_model_dec_num_events(); }
+
+void sby_dec_get_event(int ev, int *tag, int *truncated, int *num_regions,
+                       int *stream, int *first_in_stream) {
+  sby_model_dec_get_event(ev, tag, truncated, num_regions, stream,
+                          first_in_stream);
+}
+
+void sby_dec_get_region(int ev, int r, int *ccol, int *qrow, int *hitmap,
+                        svBitVecVal *tot) {
+  uint64_t value = 0;
+  sby_model_dec_get_region(ev, r, ccol, qrow, hitmap, &value);
+  vec64_put(tot, value);
+}
+
+int sby_dec_num_streams(void) { return sby_model_dec_num_streams(); }
+
+void sby_dec_get_stream(int s, int *num_events, int *num_blocks,
+                        int *payload_bits) {
+  sby_model_dec_get_stream(s, num_events, num_blocks, payload_bits);
+}
+
+/* ADDITIONS */
+int sby_enc_errors(void) { return sby_model_enc_errors(); }
+
+int sby_dec_errors(void) { return sby_model_dec_errors(); }
+
+int sby_dec_last_error(void) { return sby_model_dec_last_error(); }
+
+int sby_dec_stream_chip_id(int s) { return sby_model_dec_stream_chip_id(s); }

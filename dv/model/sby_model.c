@@ -1,0 +1,660 @@
+#include "sby_model.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+/* STREAM CODES */
+#define CCOL_W 6
+#define CCOL_END 0
+#define CCOL_TRUNC 55
+#define CCOL_ITAG_MIN 56
+#define TAG_W 8
+#define ITAG_FIELD 0x700u /* 3'b111 above the 8-bit tag */
+#define ITAG_FIELD_W 11
+#define QROW_W 8
+#define PLAIN_W 16
+#define TOT_W 4
+#define BLOCK_NS (1ull << 63)
+#define PAYLOAD_W 63
+#define PAYLOAD_CHIPID_W 61
+
+typedef struct {
+  int ccol;
+  int qrow;
+  int hitmap;
+  uint64_t tot;
+} region_t;
+
+/* BIT BUFFER */
+typedef struct {
+  uint8_t *bit;
+  int len;
+  int cap;
+} bitbuf_t;
+
+static void bits_put(bitbuf_t *buf, uint64_t value, int width) {
+  if (buf->len + width > buf->cap) {
+    int cap = buf->cap ? buf->cap : 4096;
+    while (cap < buf->len + width) cap *= 2;
+    buf->bit = (uint8_t *)realloc(buf->bit, (size_t)cap);
+    if (!buf->bit) abort();
+    buf->cap = cap;
+  }
+  for (int i = width - 1; i >= 0; i--) buf->bit[buf->len++] = (value >> i) & 1;
+}
+
+static int popcount16(int value) {
+  int count = 0;
+  for (int i = 0; i < 16; i++) count += (value >> i) & 1;
+  return count;
+}
+
+/* HIT MAP AND TOT CODES */
+static void tree_pair(uint32_t *code, int *len, int left, int right) {
+  if (!left) {
+    *code = *code << 1;
+    *len += 1;
+  } else {
+    *code = (*code << 2) | (right ? 3u : 2u);
+    *len += 2;
+  }
+}
+
+int sby_model_enc_hitmap(int tree, int hitmap, uint32_t *code) {
+  uint32_t value = 0;
+  int len = 0;
+
+  hitmap &= 0xffff;
+  if (!tree) {
+    *code = (uint32_t)hitmap;
+    return PLAIN_W;
+  }
+  if (hitmap == 0) {
+    *code = 0;
+    return 0;
+  }
+
+  tree_pair(&value, &len, hitmap & 0xff, hitmap & 0xff00);
+  for (int row = 0; row < 2; row++) {
+    int bits = (hitmap >> (8 * row)) & 0xff;
+    if (!bits) continue;
+    tree_pair(&value, &len, bits & 0x0f, bits & 0xf0);
+    for (int half = 0; half < 2; half++) {
+      int part = (bits >> (4 * half)) & 0xf;
+      if (part) tree_pair(&value, &len, part & 0x3, part & 0xc);
+    }
+    for (int quarter = 0; quarter < 4; quarter++) {
+      int part = (bits >> (2 * quarter)) & 0x3;
+      if (part) tree_pair(&value, &len, part & 0x1, part & 0x2);
+    }
+  }
+  *code = value;
+  return len;
+}
+
+int sby_model_enc_tot(int tot_en, int hitmap, uint64_t tot, uint64_t *field) {
+  uint64_t value = 0;
+  int len = 0;
+
+  if (tot_en) {
+    for (int pixel = 0; pixel < 16; pixel++) {
+      if (!((hitmap >> pixel) & 1)) continue;
+      value = (value << TOT_W) | ((tot >> (TOT_W * pixel)) & 0xf);
+      len += TOT_W;
+    }
+  }
+  *field = value;
+  return len;
+}
+
+/* ENCODER */
+static struct {
+  int tree;
+  int tot_en;
+  int chipid_en;
+  int chip_id;
+  int hit_limit;
+  int num_events;
+  int in_event;
+  int tag;
+  int num_regions;
+  region_t region[SBY_MAX_REGIONS];
+  bitbuf_t bits;
+
+  uint64_t *block; /* last closed stream */
+  int num_blocks;
+  int block_cap;
+  int stream_bits;
+  int errors;
+} enc;
+
+void sby_model_enc_stream_begin(int tree, int tot_en, int chipid_en,
+                                int chip_id, int hit_limit) {
+  enc.tree = tree != 0;
+  enc.tot_en = tot_en != 0;
+  enc.chipid_en = chipid_en != 0;
+  enc.chip_id = chip_id & 0x3;
+  enc.hit_limit = hit_limit > 0 ? hit_limit : 0;
+  enc.num_events = 0;
+  enc.in_event = 0;
+  enc.num_regions = 0;
+  enc.bits.len = 0;
+}
+
+void sby_model_enc_event_begin(int tag) {
+  if (enc.in_event || enc.num_events >= SBY_MAX_EVENTS_PER_STREAM)
+    enc.errors++;
+  enc.in_event = 1;
+  enc.tag = tag & 0xff;
+  enc.num_regions = 0;
+}
+
+void sby_model_enc_region(int ccol, int qrow, int hitmap, uint64_t tot) {
+  region_t *last = enc.num_regions ? &enc.region[enc.num_regions - 1] : NULL;
+  int in_order = !last || ccol > last->ccol ||
+                 (ccol == last->ccol && qrow > last->qrow);
+
+  hitmap &= 0xffff;
+  if (!enc.in_event || ccol < 1 || ccol > SBY_MAX_CCOL || qrow < 0 ||
+      qrow >= SBY_MAX_QROW || hitmap == 0 || !in_order ||
+      enc.num_regions >= SBY_MAX_REGIONS) {
+    enc.errors++;
+    return;
+  }
+  enc.region[enc.num_regions].ccol = ccol;
+  enc.region[enc.num_regions].qrow = qrow;
+  enc.region[enc.num_regions].hitmap = hitmap;
+  enc.region[enc.num_regions].tot = tot;
+  enc.num_regions++;
+}
+
+int sby_model_enc_event_end(int truncated) {
+  int kept = enc.num_regions;
+  int hits = 0;
+
+  /* hit limit */
+  if (enc.hit_limit > 0) {
+    for (int r = 0; r < enc.num_regions; r++) {
+      hits += popcount16(enc.region[r].hitmap);
+      if (hits > enc.hit_limit) {
+        kept = r;
+        break;
+      }
+    }
+  }
+  truncated = truncated || kept < enc.num_regions;
+
+  /* tag */
+  if (enc.num_events == 0)
+    bits_put(&enc.bits, (uint64_t)enc.tag, TAG_W);
+  else
+    bits_put(&enc.bits, ITAG_FIELD | (uint64_t)enc.tag, ITAG_FIELD_W);
+
+  /* region records */
+  for (int r = 0; r < kept; r++) {
+    const region_t *region = &enc.region[r];
+    int first = r == 0 || enc.region[r - 1].ccol != region->ccol;
+    int islast = r == kept - 1 || enc.region[r + 1].ccol != region->ccol;
+    int neighbor = !first && region->qrow == enc.region[r - 1].qrow + 1;
+    uint32_t code;
+    uint64_t field;
+    int len;
+
+    if (first) bits_put(&enc.bits, (uint64_t)region->ccol, CCOL_W);
+    bits_put(&enc.bits, (uint64_t)islast, 1);
+    bits_put(&enc.bits, (uint64_t)neighbor, 1);
+    if (!neighbor) bits_put(&enc.bits, (uint64_t)region->qrow, QROW_W);
+    len = sby_model_enc_hitmap(enc.tree, region->hitmap, &code);
+    bits_put(&enc.bits, code, len);
+    len = sby_model_enc_tot(enc.tot_en, region->hitmap, region->tot, &field);
+    bits_put(&enc.bits, field, len);
+  }
+
+  if (truncated) bits_put(&enc.bits, CCOL_TRUNC, CCOL_W);
+
+  enc.in_event = 0;
+  enc.num_regions = 0;
+  enc.num_events++;
+  return truncated;
+}
+
+int sby_model_enc_stream_end(void) {
+  int payload = enc.chipid_en ? PAYLOAD_CHIPID_W : PAYLOAD_W;
+  int count = (enc.bits.len + payload - 1) / payload;
+
+  if (enc.in_event || enc.num_events == 0) enc.errors++;
+  if (count > enc.block_cap) {
+    enc.block =
+        (uint64_t *)realloc(enc.block, sizeof(uint64_t) * (size_t)count);
+    if (!enc.block) abort();
+    enc.block_cap = count;
+  }
+
+  /* cut into blocks */
+  for (int b = 0; b < count; b++) {
+    uint64_t block = b == 0 ? BLOCK_NS : 0;
+    if (enc.chipid_en) block |= (uint64_t)enc.chip_id << PAYLOAD_CHIPID_W;
+    for (int i = 0; i < payload; i++) {
+      int pos = b * payload + i;
+      if (pos < enc.bits.len && enc.bits.bit[pos])
+        block |= 1ull << (payload - 1 - i);
+    }
+    enc.block[b] = block;
+  }
+  enc.num_blocks = count;
+  enc.stream_bits = enc.bits.len;
+  enc.num_events = 0;
+  enc.bits.len = 0;
+  return count;
+}
+
+uint64_t sby_model_enc_get_block(int index) {
+  if (index < 0 || index >= enc.num_blocks) return 0;
+  return enc.block[index];
+}
+
+int sby_model_enc_stream_bits(void) { return enc.stream_bits; }
+
+int sby_model_enc_errors(void) { return enc.errors; }
+
+/* DECODER */
+enum { ST_TAG, ST_CCOL, ST_AFTER_EVENT, ST_IN_CCOL };
+enum { STEP_NEED = 0, STEP_DONE = 1, STEP_ENDED = 2 };
+
+typedef struct {
+  int tag;
+  int truncated;
+  int first_region;
+  int num_regions;
+  int stream;
+  int first_in_stream;
+} dec_event_t;
+
+typedef struct {
+  int num_events;
+  int num_blocks;
+  int payload_bits;
+  int chip_id;
+  int error;
+} dec_stream_t;
+
+typedef struct {
+  const bitbuf_t *buf;
+  int pos;
+  int short_read;
+} reader_t;
+
+static struct {
+  int ready;
+  int tree; /* format of the next stream */
+  int tot_en;
+  int chipid_en;
+
+  int open; /* open stream */
+  int resync;
+  int s_tree;
+  int s_tot_en;
+  int s_chipid_en;
+  int chip_id;
+  int payload;
+  int num_blocks;
+  bitbuf_t bits;
+  int pos;
+  int state;
+  int event_open;
+  int event_tag;
+  int event_first;
+  int event_region;
+  int stream_events; /* started */
+  int stream_done;   /* completed */
+  int ccol;
+  int qrow;
+
+  dec_event_t *event;
+  int num_events;
+  int event_cap;
+  region_t *region;
+  int num_regions;
+  int region_cap;
+  dec_stream_t *stream;
+  int num_streams;
+  int stream_cap;
+  int errors;
+  int last_error;
+} dec;
+
+static uint64_t read_bits(reader_t *rd, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = 0;
+    if (rd->pos < rd->buf->len)
+      bit = rd->buf->bit[rd->pos];
+    else
+      rd->short_read = 1;
+    rd->pos++;
+    value = (value << 1) | (uint64_t)bit;
+  }
+  return value;
+}
+
+static int read_pair(reader_t *rd) {
+  if (!read_bits(rd, 1)) return 0x2; /* (0, 1) */
+  return read_bits(rd, 1) ? 0x3 : 0x1;
+}
+
+static int read_tree(reader_t *rd) {
+  int rows = read_pair(rd);
+  int hitmap = 0;
+
+  for (int row = 0; row < 2; row++) {
+    int halves;
+    int quarters = 0;
+    int columns = 0;
+    if (!((rows >> row) & 1)) continue;
+    halves = read_pair(rd);
+    for (int half = 0; half < 2; half++)
+      if ((halves >> half) & 1) quarters |= read_pair(rd) << (2 * half);
+    for (int quarter = 0; quarter < 4; quarter++)
+      if ((quarters >> quarter) & 1) columns |= read_pair(rd) << (2 * quarter);
+    hitmap |= columns << (8 * row);
+  }
+  return hitmap;
+}
+
+static void dec_add_event(int truncated) {
+  if (dec.num_events == dec.event_cap) {
+    dec.event_cap = dec.event_cap ? 2 * dec.event_cap : 1024;
+    dec.event = (dec_event_t *)realloc(
+        dec.event, sizeof(dec_event_t) * (size_t)dec.event_cap);
+    if (!dec.event) abort();
+  }
+  dec.event[dec.num_events].tag = dec.event_tag;
+  dec.event[dec.num_events].truncated = truncated;
+  dec.event[dec.num_events].first_region = dec.event_region;
+  dec.event[dec.num_events].num_regions = dec.num_regions - dec.event_region;
+  dec.event[dec.num_events].stream = dec.num_streams;
+  dec.event[dec.num_events].first_in_stream = dec.event_first;
+  dec.num_events++;
+  dec.stream_done++;
+  dec.event_open = 0;
+}
+
+static void dec_add_region(int ccol, int qrow, int hitmap, uint64_t tot) {
+  if (dec.num_regions == dec.region_cap) {
+    dec.region_cap = dec.region_cap ? 2 * dec.region_cap : 16384;
+    dec.region = (region_t *)realloc(
+        dec.region, sizeof(region_t) * (size_t)dec.region_cap);
+    if (!dec.region) abort();
+  }
+  dec.region[dec.num_regions].ccol = ccol;
+  dec.region[dec.num_regions].qrow = qrow;
+  dec.region[dec.num_regions].hitmap = hitmap;
+  dec.region[dec.num_regions].tot = tot;
+  dec.num_regions++;
+}
+
+static void dec_start_event(int tag, int first) {
+  dec.event_open = 1;
+  dec.event_tag = tag;
+  dec.event_first = first;
+  dec.event_region = dec.num_regions;
+  dec.ccol = 0;
+  dec.stream_events++;
+}
+
+static void dec_close_stream(int end_pos, int error) {
+  if (dec.num_streams == dec.stream_cap) {
+    dec.stream_cap = dec.stream_cap ? 2 * dec.stream_cap : 256;
+    dec.stream = (dec_stream_t *)realloc(
+        dec.stream, sizeof(dec_stream_t) * (size_t)dec.stream_cap);
+    if (!dec.stream) abort();
+  }
+  if (error) {
+    /* drop the regions of the unfinished event */
+    if (dec.event_open) dec.num_regions = dec.event_region;
+    dec.event_open = 0;
+  } else if (dec.event_open) {
+    dec_add_event(0);
+  }
+  dec.stream[dec.num_streams].num_events = dec.stream_done;
+  dec.stream[dec.num_streams].num_blocks = dec.num_blocks;
+  dec.stream[dec.num_streams].payload_bits = end_pos;
+  dec.stream[dec.num_streams].chip_id = dec.chip_id;
+  dec.stream[dec.num_streams].error = error;
+  dec.num_streams++;
+  dec.open = 0;
+}
+
+static int all_zero(int from, int to) {
+  for (int pos = from; pos < to; pos++)
+    if (dec.bits.bit[pos]) return 0;
+  return 1;
+}
+
+static int dec_fail(int code) {
+  dec.errors++;
+  dec.last_error = code;
+  return code;
+}
+
+/* One region record, its ccol field already read when first is set. */
+static int dec_region(reader_t *rd, int ccol, int first, int closed) {
+  int islast = (int)read_bits(rd, 1);
+  int neighbor = (int)read_bits(rd, 1);
+  int qrow = neighbor ? dec.qrow + 1 : (int)read_bits(rd, QROW_W);
+  int hitmap = dec.s_tree ? read_tree(rd) : (int)read_bits(rd, PLAIN_W);
+  uint64_t tot = 0;
+
+  if (dec.s_tot_en) {
+    for (int pixel = 0; pixel < 16; pixel++)
+      if ((hitmap >> pixel) & 1)
+        tot |= read_bits(rd, TOT_W) << (TOT_W * pixel);
+  }
+  if (rd->short_read) return closed ? SBY_DEC_ERR_TRUNCATED : STEP_NEED;
+
+  if (first && neighbor) return SBY_DEC_ERR_ORDER;
+  if (qrow >= SBY_MAX_QROW) return SBY_DEC_ERR_QROW;
+  if (!first && !neighbor && qrow <= dec.qrow + 1) return SBY_DEC_ERR_ORDER;
+  if (hitmap == 0) return SBY_DEC_ERR_HITMAP;
+
+  dec_add_region(ccol, qrow, hitmap, tot);
+  dec.ccol = ccol;
+  dec.qrow = qrow;
+  dec.state = islast ? ST_CCOL : ST_IN_CCOL;
+  dec.pos = rd->pos;
+  return STEP_DONE;
+}
+
+/* Parses one item at dec.pos: a tag, a ccol position or a region record.
+   Nothing is consumed unless the whole item is present. */
+static int dec_step(int closed) {
+  reader_t rd = {&dec.bits, dec.pos, 0};
+  int code;
+
+  if (dec.state == ST_TAG) {
+    int tag = (int)read_bits(&rd, TAG_W);
+    if (rd.short_read) return closed ? SBY_DEC_ERR_TRUNCATED : STEP_NEED;
+    dec_start_event(tag, 1);
+    dec.state = ST_CCOL;
+    dec.pos = rd.pos;
+    return STEP_DONE;
+  }
+
+  if (dec.state == ST_IN_CCOL) return dec_region(&rd, dec.ccol, 0, closed);
+
+  /* ccol position */
+  if (dec.bits.len - dec.pos < CCOL_W) {
+    if (!closed) return STEP_NEED;
+    if (!all_zero(dec.pos, dec.bits.len)) return SBY_DEC_ERR_PADDING;
+    dec_close_stream(dec.pos, 0);
+    return STEP_ENDED;
+  }
+  code = (int)read_bits(&rd, CCOL_W);
+
+  if (code == CCOL_END) {
+    /* the end code must start inside the last block, after its first bit */
+    if (dec.pos / dec.payload != dec.num_blocks - 1 ||
+        dec.pos % dec.payload == 0)
+      return SBY_DEC_ERR_PADDING;
+    if (!all_zero(rd.pos, dec.bits.len)) return SBY_DEC_ERR_PADDING;
+    dec_close_stream(dec.pos, 0);
+    return STEP_ENDED;
+  }
+
+  if (code <= SBY_MAX_CCOL) {
+    if (dec.state == ST_AFTER_EVENT || code <= dec.ccol)
+      return SBY_DEC_ERR_ORDER;
+    return dec_region(&rd, code, 1, closed);
+  }
+
+  if (code < CCOL_TRUNC) return SBY_DEC_ERR_CCOL;
+
+  if (code == CCOL_TRUNC) {
+    if (dec.state == ST_AFTER_EVENT) return SBY_DEC_ERR_CCOL;
+    dec_add_event(1);
+    dec.state = ST_AFTER_EVENT;
+    dec.pos = rd.pos;
+    return STEP_DONE;
+  }
+
+  /* internal tag */
+  code = (code << (ITAG_FIELD_W - CCOL_W)) |
+         (int)read_bits(&rd, ITAG_FIELD_W - CCOL_W);
+  if (rd.short_read) return closed ? SBY_DEC_ERR_TRUNCATED : STEP_NEED;
+  if (dec.stream_events >= SBY_MAX_EVENTS_PER_STREAM) return SBY_DEC_ERR_TAG;
+  if (dec.event_open) dec_add_event(0);
+  dec_start_event(code & 0xff, 0);
+  dec.state = ST_CCOL;
+  dec.pos = rd.pos;
+  return STEP_DONE;
+}
+
+/* Parses the open stream as far as the bits allow. */
+static int dec_parse(int closed) {
+  for (;;) {
+    int step = dec_step(closed);
+    if (step == STEP_DONE) continue;
+    if (step == STEP_NEED || step == STEP_ENDED) return 0;
+    dec_close_stream(dec.pos, 1);
+    dec.resync = 1;
+    return dec_fail(step);
+  }
+}
+
+void sby_model_dec_reset(void) {
+  free(dec.event);
+  free(dec.region);
+  free(dec.stream);
+  free(dec.bits.bit);
+  memset(&dec, 0, sizeof(dec));
+  dec.ready = 1;
+  dec.tot_en = 1; /* FORMAT reset value */
+}
+
+void sby_model_dec_format(int tree, int tot_en, int chipid_en) {
+  if (!dec.ready) sby_model_dec_reset();
+  dec.tree = tree != 0;
+  dec.tot_en = tot_en != 0;
+  dec.chipid_en = chipid_en != 0;
+}
+
+int sby_model_dec_block(uint64_t block) {
+  int result = 0;
+  int chip_id;
+
+  if (!dec.ready) sby_model_dec_reset();
+  if (block & BLOCK_NS) {
+    if (dec.open) result = dec_parse(1);
+    dec.open = 1;
+    dec.resync = 0;
+    dec.s_tree = dec.tree;
+    dec.s_tot_en = dec.tot_en;
+    dec.s_chipid_en = dec.chipid_en;
+    dec.payload = dec.chipid_en ? PAYLOAD_CHIPID_W : PAYLOAD_W;
+    dec.chip_id = dec.chipid_en ? (int)(block >> PAYLOAD_CHIPID_W) & 0x3 : 0;
+    dec.num_blocks = 0;
+    dec.bits.len = 0;
+    dec.pos = 0;
+    dec.state = ST_TAG;
+    dec.event_open = 0;
+    dec.stream_events = 0;
+    dec.stream_done = 0;
+    dec.ccol = 0;
+  } else {
+    if (dec.resync) return 0;
+    if (!dec.open) {
+      dec.resync = 1;
+      return dec_fail(SBY_DEC_ERR_NO_NS);
+    }
+  }
+
+  chip_id = dec.s_chipid_en ? (int)(block >> PAYLOAD_CHIPID_W) & 0x3 : 0;
+  if (chip_id != dec.chip_id) {
+    dec_close_stream(dec.pos, 1);
+    dec.resync = 1;
+    return dec_fail(SBY_DEC_ERR_CHIPID);
+  }
+
+  bits_put(&dec.bits, block, dec.payload);
+  dec.num_blocks++;
+
+  chip_id = dec_parse(0);
+  return result ? result : chip_id;
+}
+
+void sby_model_dec_flush(void) {
+  if (dec.open && !dec.resync) dec_parse(1);
+  dec.open = 0;
+}
+
+int sby_model_dec_num_events(void) { return dec.num_events; }
+
+void sby_model_dec_get_event(int ev, int *tag, int *truncated,
+                             int *num_regions, int *stream,
+                             int *first_in_stream) {
+  static const dec_event_t none = {0, 0, 0, 0, 0, 0};
+  const dec_event_t *event =
+      ev >= 0 && ev < dec.num_events ? &dec.event[ev] : &none;
+  *tag = event->tag;
+  *truncated = event->truncated;
+  *num_regions = event->num_regions;
+  *stream = event->stream;
+  *first_in_stream = event->first_in_stream;
+}
+
+void sby_model_dec_get_region(int ev, int r, int *ccol, int *qrow,
+                              int *hitmap, uint64_t *tot) {
+  static const region_t none = {0, 0, 0, 0};
+  const region_t *region = &none;
+  if (ev >= 0 && ev < dec.num_events && r >= 0 &&
+      r < dec.event[ev].num_regions)
+    region = &dec.region[dec.event[ev].first_region + r];
+  *ccol = region->ccol;
+  *qrow = region->qrow;
+  *hitmap = region->hitmap;
+  *tot = region->tot;
+}
+
+int sby_model_dec_num_streams(void) { return dec.num_streams; }
+
+void sby_model_dec_get_stream(int s, int *num_events, int *num_blocks,
+                              int *payload_bits) {
+  static const dec_stream_t none = {0, 0, 0, 0, 0};
+  const dec_stream_t *stream =
+      s >= 0 && s < dec.num_streams ? &dec.stream[s] : &none;
+  *num_events = stream->num_events;
+  *num_blocks = stream->num_blocks;
+  *payload_bits = stream->payload_bits;
+}
+
+int sby_model_dec_stream_chip_id(int s) {
+  return s >= 0 && s < dec.num_streams ? dec.stream[s].chip_id : 0;
+}
+
+int sby_model_dec_stream_error(int s) {
+  return s >= 0 && s < dec.num_streams ? dec.stream[s].error : 0;
+}
+
+int sby_model_dec_errors(void) { return dec.errors; }
+
+int sby_model_dec_last_error(void) { return dec.last_error; }

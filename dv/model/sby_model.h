@@ -1,0 +1,97 @@
+#ifndef SBY_MODEL_H
+#define SBY_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* LIMITS */
+#define SBY_MAX_CCOL 48
+#define SBY_MAX_QROW 192
+#define SBY_MAX_REGIONS (SBY_MAX_CCOL * SBY_MAX_QROW)
+#define SBY_MAX_EVENTS_PER_STREAM 16
+
+/* DECODER ERRORS */
+#define SBY_DEC_OK 0
+#define SBY_DEC_ERR_NO_NS (-1)      /* stream start without NS */
+#define SBY_DEC_ERR_CCOL (-2)       /* ccol code 49..54 or 56 */
+#define SBY_DEC_ERR_QROW (-3)       /* qrow above 191 */
+#define SBY_DEC_ERR_ORDER (-4)      /* region out of order */
+#define SBY_DEC_ERR_HITMAP (-5)     /* hit map code invalid */
+#define SBY_DEC_ERR_TAG (-6)        /* internal tag prefix wrong */
+#define SBY_DEC_ERR_TRUNCATED (-7)  /* stream ends inside a record */
+#define SBY_DEC_ERR_PADDING (-8)    /* non-zero bits after the end */
+#define SBY_DEC_ERR_CHIPID (-9)     /* chip ID changes within a stream */
+#define SBY_DEC_ERR_STATE (-10)     /* decoder already failed */
+
+/* ENCODER */
+void sby_model_enc_stream_begin(int tree, int tot_en, int chipid_en,
+                                int chip_id, int hit_limit);
+void sby_model_enc_event_begin(int tag);
+void sby_model_enc_region(int ccol, int qrow, int hitmap, uint64_t tot);
+int sby_model_enc_event_end(int truncated);
+int sby_model_enc_stream_end(void);
+uint64_t sby_model_enc_get_block(int index);
+int sby_model_enc_stream_bits(void);
+int sby_model_enc_hitmap(int tree, int hitmap, uint32_t *code);
+int sby_model_enc_tot(int tot_en, int hitmap, uint64_t tot, uint64_t *field);
+int sby_model_enc_errors(void); /* calls out of order or out of range */
+
+/* DECODER */
+void sby_model_dec_reset(void);
+void sby_model_dec_format(int tree, int tot_en, int chipid_en);
+int sby_model_dec_block(uint64_t block);
+void sby_model_dec_flush(void);
+int sby_model_dec_num_events(void);
+void sby_model_dec_get_event(int ev, int *tag, int *truncated,
+                             int *num_regions, int *stream,
+                             int *first_in_stream);
+void sby_model_dec_get_region(int ev, int r, int *ccol, int *qrow,
+                              int *hitmap, uint64_t *tot);
+int sby_model_dec_num_streams(void);
+void sby_model_dec_get_stream(int s, int *num_events, int *num_blocks,
+                              int *payload_bits);
+int sby_model_dec_stream_chip_id(int s);
+int sby_model_dec_stream_error(int s); /* stream closed by an error */
+int sby_model_dec_errors(void);
+int sby_model_dec_last_error(void);
+
+/* DPI-C */
+#ifdef SBY_MODEL_DPI
+#include "svdpi.h"
+void sby_enc_stream_begin(int tree, int tot_en, int chipid_en, int chip_id,
+                          int hit_limit);
+void sby_enc_event_begin(int tag);
+void sby_enc_region(int ccol, int qrow, int hitmap, const svBitVecVal *tot);
+int sby_enc_event_end(int truncated);
+int sby_enc_stream_end(void);
+void sby_enc_get_block(int index, svBitVecVal *block);
+int sby_enc_stream_bits(void);
+int sby_enc_hitmap(int tree, int hitmap, svBitVecVal *code);
+int sby_enc_tot(int tot_en, int hitmap, const svBitVecVal *tot,
+                svBitVecVal *field);
+void sby_dec_reset(void);
+void sby_dec_format(int tree, int tot_en, int chipid_en);
+int sby_dec_block(const svBitVecVal *block);
+void sby_dec_flush(void);
+int sby_dec_num_events(void);
+void sby_dec_get_event(int ev, int *tag, int *truncated, int *num_regions,
+                       int *stream, int *first_in_stream);
+void sby_dec_get_region(int ev, int r, int *ccol, int *qrow, int *hitmap,
+                        svBitVecVal *tot);
+int sby_dec_num_streams(void);
+void sby_dec_get_stream(int s, int *num_events, int *num_blocks,
+                        int *payload_bits);
+int sby_enc_errors(void);
+int sby_dec_errors(void);
+int sby_dec_last_error(void);
+int sby_dec_stream_chip_id(int s);
+#endif
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,940 @@
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "sby_model.h"
+
+#define MAX_TEST_EVENTS 64
+#define MAX_TEST_REGIONS 2048
+#define MAX_BITS 200000
+#define MAX_BLOCKS 4096
+
+static int passed;
+static int failed;
+
+static void check(int condition, const char *name, const char *format, ...) {
+  va_list args;
+  if (condition) return;
+  failed++;
+  printf("FAIL %s: ", name);
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+}
+
+static void result(const char *name, int failures_before) {
+  if (failed == failures_before) {
+    passed++;
+    printf("PASS %s\n", name);
+  }
+}
+
+/* RANDOM */
+static uint64_t rng_state = 0x5eed5b01cafef00dull;
+
+static uint64_t rng(void) {
+  rng_state ^= rng_state >> 12;
+  rng_state ^= rng_state << 25;
+  rng_state ^= rng_state >> 27;
+  return rng_state * 0x2545f4914f6cdd1dull;
+}
+
+static int rng_below(int limit) { return (int)(rng() % (uint64_t)limit); }
+
+static int popcount16(int value) {
+  int count = 0;
+  for (int i = 0; i < 16; i++) count += (value >> i) & 1;
+  return count;
+}
+
+static uint64_t tot_mask(int hitmap) {
+  uint64_t mask = 0;
+  for (int i = 0; i < 16; i++)
+    if ((hitmap >> i) & 1) mask |= 0xfull << (4 * i);
+  return mask;
+}
+
+/* TEST EVENTS */
+typedef struct {
+  int ccol;
+  int qrow;
+  int hitmap;
+  uint64_t tot;
+} test_region_t;
+
+typedef struct {
+  int tag;
+  int truncated; /* cause outside the model */
+  int num_regions;
+  test_region_t region[MAX_TEST_REGIONS];
+} test_event_t;
+
+typedef struct {
+  int tree;
+  int tot_en;
+  int chipid_en;
+  int chip_id;
+  int hit_limit;
+} test_format_t;
+
+static test_event_t events[MAX_TEST_EVENTS];
+static uint64_t blocks[MAX_BLOCKS];
+
+/* Encodes events into blocks[]. Returns the number of blocks. */
+static int encode(const test_format_t *fmt, int count, int *sent_truncated) {
+  int num_blocks;
+  sby_model_enc_stream_begin(fmt->tree, fmt->tot_en, fmt->chipid_en,
+                             fmt->chip_id, fmt->hit_limit);
+  for (int e = 0; e < count; e++) {
+    sby_model_enc_event_begin(events[e].tag);
+    for (int r = 0; r < events[e].num_regions; r++)
+      sby_model_enc_region(events[e].region[r].ccol, events[e].region[r].qrow,
+                           events[e].region[r].hitmap, events[e].region[r].tot);
+    int sent = sby_model_enc_event_end(events[e].truncated);
+    if (sent_truncated) sent_truncated[e] = sent;
+  }
+  num_blocks = sby_model_enc_stream_end();
+  for (int b = 0; b < num_blocks && b < MAX_BLOCKS; b++)
+    blocks[b] = sby_model_enc_get_block(b);
+  return num_blocks;
+}
+
+/* Regions that survive the hit limit, counted independently. */
+static int surviving(const test_event_t *event, int hit_limit) {
+  int hits = 0;
+  if (hit_limit <= 0) return event->num_regions;
+  for (int r = 0; r < event->num_regions; r++) {
+    hits += popcount16(event->region[r].hitmap);
+    if (hits > hit_limit) return r;
+  }
+  return event->num_regions;
+}
+
+/* Compares decoded event ev with the expected event. Returns the hits
+   compared. */
+static int compare_event(const char *name, int ev, const test_event_t *event,
+                         const test_format_t *fmt, int first_in_stream) {
+  int tag, truncated, num_regions, stream, first;
+  int kept = surviving(event, fmt->hit_limit);
+  int hits = 0;
+  int expect_trunc = event->truncated || kept < event->num_regions;
+
+  sby_model_dec_get_event(ev, &tag, &truncated, &num_regions, &stream, &first);
+  check(tag == event->tag, name, "event %d tag %02x, expected %02x", ev, tag,
+        event->tag);
+  check(truncated == expect_trunc, name, "event %d truncated %d, expected %d",
+        ev, truncated, expect_trunc);
+  check(first == first_in_stream, name, "event %d first_in_stream %d", ev,
+        first);
+  check(num_regions == kept, name, "event %d has %d regions, expected %d", ev,
+        num_regions, kept);
+  if (num_regions != kept) return 0;
+
+  for (int r = 0; r < kept; r++) {
+    const test_region_t *want = &event->region[r];
+    int ccol, qrow, hitmap;
+    uint64_t tot;
+    uint64_t want_tot = fmt->tot_en ? want->tot & tot_mask(want->hitmap) : 0;
+    sby_model_dec_get_region(ev, r, &ccol, &qrow, &hitmap, &tot);
+    if (ccol != want->ccol || qrow != want->qrow || hitmap != want->hitmap ||
+        tot != want_tot) {
+      check(0, name,
+            "event %d region %d: got (%d, %d, %04x, %016llx), expected (%d, "
+            "%d, %04x, %016llx)",
+            ev, r, ccol, qrow, hitmap, (unsigned long long)tot, want->ccol,
+            want->qrow, want->hitmap, (unsigned long long)want_tot);
+      return hits;
+    }
+    hits += popcount16(hitmap);
+  }
+  return hits;
+}
+
+/* BIT STRINGS */
+/* Expected streams are written by hand as strings of '0' and '1'. */
+typedef struct {
+  char bit[MAX_BITS];
+  int len;
+} bitstr_t;
+
+static void str_add(bitstr_t *str, const char *bits) {
+  for (; *bits; bits++)
+    if (*bits == '0' || *bits == '1') str->bit[str->len++] = *bits;
+}
+
+static void str_add_value(bitstr_t *str, uint64_t value, int width) {
+  for (int i = width - 1; i >= 0; i--)
+    str->bit[str->len++] = ((value >> i) & 1) ? '1' : '0';
+}
+
+/* Cuts a bit string into blocks, as the block rules say. */
+static int str_blocks(const bitstr_t *str, int chipid_en, int chip_id,
+                      uint64_t *out) {
+  int payload = chipid_en ? 61 : 63;
+  int count = (str->len + payload - 1) / payload;
+  for (int b = 0; b < count; b++) {
+    uint64_t block = b == 0 ? 1ull << 63 : 0;
+    if (chipid_en) block |= (uint64_t)chip_id << 61;
+    for (int i = 0; i < payload; i++) {
+      int pos = b * payload + i;
+      if (pos < str->len && str->bit[pos] == '1')
+        block |= 1ull << (payload - 1 - i);
+    }
+    out[b] = block;
+  }
+  return count;
+}
+
+static void check_blocks(const char *name, const bitstr_t *want, int chipid_en,
+                         int chip_id, int num_blocks) {
+  static uint64_t expect[MAX_BLOCKS];
+  int count = str_blocks(want, chipid_en, chip_id, expect);
+  check(num_blocks == count, name, "%d blocks, expected %d", num_blocks, count);
+  check(sby_model_enc_stream_bits() == want->len, name,
+        "%d stream bits, expected %d", sby_model_enc_stream_bits(), want->len);
+  for (int b = 0; b < count && b < num_blocks; b++)
+    check(blocks[b] == expect[b], name, "block %d is %016llx, expected %016llx",
+          b, (unsigned long long)blocks[b], (unsigned long long)expect[b]);
+}
+
+static int decode_blocks(const test_format_t *fmt, const uint64_t *data,
+                         int count) {
+  int error = 0;
+  sby_model_dec_format(fmt->tree, fmt->tot_en, fmt->chipid_en);
+  for (int b = 0; b < count; b++) {
+    int code = sby_model_dec_block(data[b]);
+    if (code < 0 && !error) error = code;
+  }
+  return error;
+}
+
+/* Encodes, decodes and compares one stream, decoder already reset. */
+static int round_trip(const char *name, const test_format_t *fmt, int count) {
+  int first_event = sby_model_dec_num_events();
+  int num_blocks = encode(fmt, count, NULL);
+  int error = decode_blocks(fmt, blocks, num_blocks);
+  int hits = 0;
+  sby_model_dec_flush();
+  check(error == 0, name, "decoder error %d", error);
+  check(sby_model_dec_num_events() == first_event + count, name,
+        "%d events decoded, expected %d", sby_model_dec_num_events() - first_event,
+        count);
+  if (sby_model_dec_num_events() != first_event + count) return 0;
+  for (int e = 0; e < count; e++)
+    hits += compare_event(name, first_event + e, &events[e], fmt, e == 0);
+  return hits;
+}
+
+/* EXPECTED STREAM */
+/* A second writer of the stream format, kept apart from the model. The tree
+   code is produced breadth first from a queue of nodes. */
+static void expect_tree(bitstr_t *str, int hitmap) {
+  int rows[2] = {hitmap & 0xff, (hitmap >> 8) & 0xff};
+  str_add(str, rows[0] ? (rows[1] ? "11" : "10") : "0");
+  for (int row = 0; row < 2; row++) {
+    int queue_base[16], queue_size[16];
+    int head = 0, tail = 0;
+    if (!rows[row]) continue;
+    queue_base[tail] = 0;
+    queue_size[tail++] = 8;
+    while (head < tail) {
+      int base = queue_base[head];
+      int size = queue_size[head++] / 2;
+      int mask = (1 << size) - 1;
+      int left = (rows[row] >> base) & mask;
+      int right = (rows[row] >> (base + size)) & mask;
+      str_add(str, left ? (right ? "11" : "10") : "0");
+      if (size == 1) continue;
+      if (left) {
+        queue_base[tail] = base;
+        queue_size[tail++] = size;
+      }
+      if (right) {
+        queue_base[tail] = base + size;
+        queue_size[tail++] = size;
+      }
+    }
+  }
+}
+
+static void expect_stream(bitstr_t *str, const test_format_t *fmt, int count) {
+  str->len = 0;
+  for (int e = 0; e < count; e++) {
+    const test_event_t *event = &events[e];
+    int kept = surviving(event, fmt->hit_limit);
+    if (e == 0)
+      str_add_value(str, (uint64_t)event->tag, 8);
+    else
+      str_add_value(str, 0x700u | (uint64_t)event->tag, 11);
+    for (int r = 0; r < kept; r++) {
+      const test_region_t *region = &event->region[r];
+      int new_ccol = r == 0 || event->region[r - 1].ccol != region->ccol;
+      int end_ccol = r == kept - 1 || event->region[r + 1].ccol != region->ccol;
+      int neighbor = !new_ccol && event->region[r - 1].qrow + 1 == region->qrow;
+      if (new_ccol) str_add_value(str, (uint64_t)region->ccol, 6);
+      str_add(str, end_ccol ? "1" : "0");
+      str_add(str, neighbor ? "1" : "0");
+      if (!neighbor) str_add_value(str, (uint64_t)region->qrow, 8);
+      if (fmt->tree)
+        expect_tree(str, region->hitmap);
+      else
+        for (int pixel = 15; pixel >= 0; pixel--)
+          str_add(str, (region->hitmap >> pixel) & 1 ? "1" : "0");
+      if (fmt->tot_en)
+        for (int pixel = 0; pixel < 16; pixel++)
+          if ((region->hitmap >> pixel) & 1)
+            str_add_value(str, (region->tot >> (4 * pixel)) & 0xf, 4);
+    }
+    if (event->truncated || kept < event->num_regions) str_add(str, "110111");
+  }
+}
+
+/* TESTS */
+static void test_reference_example(void) {
+  const char *name = "reference_example";
+  int before = failed;
+  int hitmap = (1 << 2) | (1 << 3) | (1 << 11) | (1 << 12);
+  uint32_t code;
+  int len;
+  static bitstr_t want_bits;
+  bitstr_t *want = &want_bits;
+
+  len = sby_model_enc_hitmap(1, hitmap, &code);
+  check(len == 15 && code == 0x73d2, name, "tree code %x length %d", code, len);
+  len = sby_model_enc_hitmap(0, hitmap, &code);
+  check(len == 16 && code == 0x180c, name, "plain code %x length %d", code,
+        len);
+
+  /* the example region in a stream, tree mode with ToT */
+  test_format_t fmt = {1, 1, 0, 0, 0};
+  events[0].tag = 0xa5;
+  events[0].truncated = 0;
+  events[0].num_regions = 1;
+  events[0].region[0] = (test_region_t){3, 10, hitmap, 0x0009800000007600ull};
+  int num_blocks = encode(&fmt, 1, NULL);
+  str_add(want, "10100101 000011 1 0 00001010");
+  str_add(want, "11 10 0 11 11 0 10 0 10");
+  str_add(want, "0110 0111 1000 1001");
+  check_blocks(name, want, 0, 0, num_blocks);
+  result(name, before);
+}
+
+/* Tree code length from the pair costs alone, order aside. */
+static int tree_length(int hitmap) {
+  int len = 0;
+  for (int size = 8; size >= 1; size /= 2) {
+    int mask = (1 << size) - 1;
+    for (int base = 0; base < 16; base += 2 * size) {
+      int left = (hitmap >> base) & mask;
+      int right = (hitmap >> (base + size)) & mask;
+      if (left)
+        len += 2;
+      else if (right)
+        len += 1;
+    }
+  }
+  return len;
+}
+
+static void test_all_hitmaps(void) {
+  const char *name = "all_hitmaps";
+  int before = failed;
+
+  for (int tree = 0; tree < 2; tree++) {
+    test_format_t fmt = {tree, 1, 0, 0, 0};
+    sby_model_dec_reset();
+    for (int hitmap = 1; hitmap <= 0xffff && failed - before < 10; hitmap++) {
+      uint32_t code;
+      int len = sby_model_enc_hitmap(tree, hitmap, &code);
+      int want = tree ? tree_length(hitmap) : 16;
+      int min = tree ? 4 : 16;
+      int max = tree ? 30 : 16;
+      check(len == want && len >= min && len <= max, name,
+            "map %04x mode %d length %d, expected %d", hitmap, tree, len, want);
+      events[0].tag = hitmap & 0xff;
+      events[0].truncated = 0;
+      events[0].num_regions = 1;
+      events[0].region[0] =
+          (test_region_t){1 + hitmap % 48, hitmap % 192, hitmap, rng()};
+      round_trip(name, &fmt, 1);
+    }
+  }
+  result(name, before);
+}
+
+static void make_event(test_event_t *event, int max_regions) {
+  int count = rng_below(10) == 0 ? 0 : 1 + rng_below(max_regions);
+  int ccol = 1 + rng_below(48);
+  int qrow = rng_below(192);
+
+  event->tag = rng_below(256);
+  event->truncated = rng_below(10) == 0;
+  event->num_regions = 0;
+  while (event->num_regions < count && ccol <= 48) {
+    test_region_t *region = &event->region[event->num_regions++];
+    int choice = rng_below(10);
+    region->ccol = ccol;
+    region->qrow = qrow;
+    if (rng_below(3) == 0)
+      region->hitmap = (int)(rng() & 0xffff);
+    else
+      region->hitmap = 1 << rng_below(16) | 1 << rng_below(16);
+    if (rng_below(50) == 0) region->hitmap = 0xffff;
+    if (region->hitmap == 0) region->hitmap = 0x8000;
+    region->tot = rng();
+
+    if (choice < 5 && qrow < 191) {
+      qrow++;
+    } else if (choice < 7 && qrow < 170) {
+      qrow += 2 + rng_below(20);
+    } else {
+      ccol += 1 + rng_below(5);
+      qrow = rng_below(192);
+    }
+  }
+}
+
+static test_event_t previous[MAX_TEST_EVENTS];
+
+/* Checks the events of a stream that the decoder has completed. */
+static int check_stream(const char *name, int stream, const test_format_t *fmt,
+                        int first_event, int count, int num_blocks, int bits) {
+  int hits = 0;
+  int stream_events, stream_blocks, stream_bits;
+
+  check(sby_model_dec_num_events() >= first_event + count, name,
+        "stream %d: %d events decoded, expected %d", stream,
+        sby_model_dec_num_events() - first_event, count);
+  if (sby_model_dec_num_events() < first_event + count) return 0;
+  for (int e = 0; e < count; e++)
+    hits += compare_event(name, first_event + e, &previous[e], fmt, e == 0);
+
+  sby_model_dec_get_stream(stream, &stream_events, &stream_blocks,
+                           &stream_bits);
+  check(stream_events == count && stream_blocks == num_blocks &&
+            stream_bits == bits,
+        name, "stream %d record (%d, %d, %d), expected (%d, %d, %d)", stream,
+        stream_events, stream_blocks, stream_bits, count, num_blocks, bits);
+  check(sby_model_dec_stream_chip_id(stream) == (fmt->chipid_en ? fmt->chip_id : 0),
+        name, "stream %d chip ID %d", stream,
+        sby_model_dec_stream_chip_id(stream));
+  return hits;
+}
+
+static bitstr_t random_bits;
+
+static void test_random_round_trip(void) {
+  const char *name = "random_round_trip";
+  int before = failed;
+  int hits = 0;
+  int exact_end = 0;
+  int short_tail = 0;
+  int with_limit = 0;
+  int multi_block = 0;
+  test_format_t last_fmt = {0, 0, 0, 0, 0};
+  int last_first = 0, last_count = 0, last_blocks = 0, last_bits = 0;
+
+  sby_model_dec_reset();
+  for (int stream = 0; stream < 4000 && failed - before < 10; stream++) {
+    test_format_t fmt;
+    int count = 1 + rng_below(16);
+    int payload;
+    int first_event = last_first + last_count;
+    int num_blocks;
+    int error;
+
+    fmt.tree = rng_below(2);
+    fmt.tot_en = rng_below(2);
+    fmt.chipid_en = rng_below(2);
+    fmt.chip_id = rng_below(4);
+    fmt.hit_limit = rng_below(4) == 0 ? 1 + rng_below(60) : 0;
+    with_limit += fmt.hit_limit > 0;
+    for (int e = 0; e < count; e++) make_event(&events[e], 30);
+
+    num_blocks = encode(&fmt, count, NULL);
+    expect_stream(&random_bits, &fmt, count);
+    check_blocks(name, &random_bits, fmt.chipid_en, fmt.chip_id, num_blocks);
+    payload = fmt.chipid_en ? 61 : 63;
+    exact_end += sby_model_enc_stream_bits() % payload == 0;
+    short_tail += sby_model_enc_stream_bits() % payload > payload - 6;
+    multi_block += num_blocks > 1;
+
+    /* the NS block of this stream completes the previous one */
+    error = decode_blocks(&fmt, blocks, num_blocks);
+    check(error == 0, name, "stream %d decoder error %d", stream, error);
+    if (stream > 0)
+      hits += check_stream(name, stream - 1, &last_fmt, last_first,
+                           last_count, last_blocks, last_bits);
+
+    memcpy(previous, events, sizeof(test_event_t) * (size_t)count);
+    last_fmt = fmt;
+    last_first = first_event;
+    last_count = count;
+    last_blocks = num_blocks;
+    last_bits = sby_model_enc_stream_bits();
+  }
+  sby_model_dec_flush();
+  hits += check_stream(name, sby_model_dec_num_streams() - 1, &last_fmt,
+                       last_first, last_count, last_blocks, last_bits);
+  check(sby_model_dec_errors() == 0, name, "%d decoder errors",
+        sby_model_dec_errors());
+  check(hits >= 50000, name, "only %d hits compared", hits);
+  check(exact_end > 0 && short_tail > 0 && with_limit > 0 && multi_block > 0,
+        name, "corners not reached: %d exact ends, %d short tails, %d limited",
+        exact_end, short_tail, with_limit);
+  printf("  %d hits, %d exact ends, %d short tails, %d multi-block\n", hits,
+         exact_end, short_tail, multi_block);
+  result(name, before);
+}
+
+static void test_chip_id(void) {
+  const char *name = "chip_id";
+  int before = failed;
+  static bitstr_t want;
+
+  for (int chipid_en = 0; chipid_en < 2; chipid_en++) {
+    test_format_t fmt = {0, 1, chipid_en, 2, 0};
+    events[0].tag = 0x5a;
+    events[0].truncated = 0;
+    events[0].num_regions = 12;
+    for (int r = 0; r < 12; r++)
+      events[0].region[r] = (test_region_t){4 + r / 3, 7 + 2 * r, 0x0101 << (r % 8), rng()};
+    int num_blocks = encode(&fmt, 1, NULL);
+    expect_stream(&want, &fmt, 1);
+    check_blocks(name, &want, chipid_en, 2, num_blocks);
+    check(num_blocks > 3, name, "event fits in %d blocks", num_blocks);
+    for (int b = 0; b < num_blocks; b++) {
+      check((blocks[b] >> 63) == (b == 0), name, "NS wrong on block %d", b);
+      if (chipid_en)
+        check(((blocks[b] >> 61) & 3) == 2, name, "chip ID wrong on block %d", b);
+    }
+    sby_model_dec_reset();
+    round_trip(name, &fmt, 1);
+    check(sby_model_dec_stream_chip_id(0) == (chipid_en ? 2 : 0), name,
+          "decoded chip ID %d", sby_model_dec_stream_chip_id(0));
+  }
+  result(name, before);
+}
+
+static void test_events_per_stream(void) {
+  const char *name = "events_per_stream";
+  int before = failed;
+  static bitstr_t want;
+  int counts[2] = {1, 16};
+
+  sby_model_dec_reset();
+  for (int i = 0; i < 2; i++) {
+    test_format_t fmt = {i, 1, 0, 0, 0};
+    for (int e = 0; e < counts[i]; e++) make_event(&events[e], 8);
+    int num_blocks = encode(&fmt, counts[i], NULL);
+    expect_stream(&want, &fmt, counts[i]);
+    check_blocks(name, &want, 0, 0, num_blocks);
+    round_trip(name, &fmt, counts[i]);
+  }
+  check(sby_model_dec_num_streams() == 2, name, "%d streams",
+        sby_model_dec_num_streams());
+
+  /* a 17th event is refused */
+  int errors = sby_model_enc_errors();
+  sby_model_enc_stream_begin(0, 1, 0, 0, 0);
+  for (int e = 0; e < 17; e++) {
+    sby_model_enc_event_begin(e);
+    sby_model_enc_event_end(0);
+  }
+  sby_model_enc_stream_end();
+  check(sby_model_enc_errors() > errors, name, "17 events accepted");
+  result(name, before);
+}
+
+/* Finds small random streams of exactly the wanted length. */
+static void test_payload_boundary(void) {
+  const char *name = "payload_boundary";
+  int before = failed;
+  static bitstr_t want;
+
+  for (int chipid_en = 0; chipid_en < 2; chipid_en++) {
+    int payload = chipid_en ? 61 : 63;
+    for (int length = 1; length <= 2; length++) {
+      int found = 0;
+      for (int trial = 0; trial < 200000 && !found; trial++) {
+        test_format_t fmt = {rng_below(2), rng_below(2), chipid_en, 1, 0};
+        int count = 1 + rng_below(2);
+        for (int e = 0; e < count; e++) make_event(&events[e], 3);
+        int num_blocks = encode(&fmt, count, NULL);
+        if (sby_model_enc_stream_bits() != length * payload) continue;
+        found = 1;
+        check(num_blocks == length, name, "%d bits in %d blocks",
+              length * payload, num_blocks);
+        expect_stream(&want, &fmt, count);
+        check_blocks(name, &want, chipid_en, 1, num_blocks);
+
+        /* closed by flush */
+        sby_model_dec_reset();
+        round_trip(name, &fmt, count);
+
+        /* closed by the next stream's NS block */
+        static uint64_t saved[MAX_BLOCKS];
+        memcpy(saved, blocks, sizeof(uint64_t) * (size_t)num_blocks);
+        sby_model_dec_reset();
+        check(decode_blocks(&fmt, saved, num_blocks) == 0, name, "decoder error");
+        check(sby_model_dec_num_streams() == 0, name, "stream closed too early");
+        uint64_t next = (1ull << 63) | ((uint64_t)chipid_en << 61) |
+                        (0x3cull << (payload - 8));
+        check(sby_model_dec_block(next) == 0, name, "next stream refused");
+        int stream_events, stream_blocks, stream_bits;
+        sby_model_dec_get_stream(0, &stream_events, &stream_blocks, &stream_bits);
+        check(sby_model_dec_num_streams() == 2 && stream_events == count &&
+                  stream_blocks == length && stream_bits == length * payload,
+              name, "stream record (%d, %d, %d)", stream_events, stream_blocks,
+              stream_bits);
+        sby_model_dec_flush();
+        check(sby_model_dec_num_events() == count + 1, name, "%d events",
+              sby_model_dec_num_events());
+        for (int e = 0; e < count && sby_model_dec_num_events() == count + 1; e++)
+          compare_event(name, e, &events[e], &fmt, e == 0);
+      }
+      check(found, name, "no stream of %d bits found", length * payload);
+    }
+  }
+  result(name, before);
+}
+
+static void test_full_region(void) {
+  const char *name = "full_region";
+  int before = failed;
+  test_format_t fmt = {1, 1, 0, 0, 0};
+  uint32_t code;
+  int len = sby_model_enc_hitmap(1, 0xffff, &code);
+
+  check(len == 30 && code == 0x3fffffff, name, "code %x length %d", code, len);
+  events[0].tag = 0xff;
+  events[0].truncated = 0;
+  events[0].num_regions = 2;
+  events[0].region[0] = (test_region_t){48, 190, 0xffff, 0xfedcba9876543210ull};
+  events[0].region[1] = (test_region_t){48, 191, 0xffff, 0x0123456789abcdefull};
+  sby_model_dec_reset();
+  round_trip(name, &fmt, 1);
+  result(name, before);
+}
+
+static void test_empty_event(void) {
+  const char *name = "empty_event";
+  int before = failed;
+  static bitstr_t want;
+  test_format_t fmt = {1, 1, 0, 0, 0};
+
+  /* one empty event alone */
+  events[0].tag = 0x81;
+  events[0].truncated = 0;
+  events[0].num_regions = 0;
+  int num_blocks = encode(&fmt, 1, NULL);
+  want.len = 0;
+  str_add(&want, "10000001");
+  check_blocks(name, &want, 0, 0, num_blocks);
+  sby_model_dec_reset();
+  round_trip(name, &fmt, 1);
+
+  /* empty, full, empty truncated, empty */
+  events[1].tag = 0x02;
+  events[1].truncated = 0;
+  events[1].num_regions = 1;
+  events[1].region[0] = (test_region_t){9, 0, 0x0100, 0x0000000500000000ull};
+  events[2].tag = 0x03;
+  events[2].truncated = 1;
+  events[2].num_regions = 0;
+  events[3].tag = 0x04;
+  events[3].truncated = 0;
+  events[3].num_regions = 0;
+  num_blocks = encode(&fmt, 4, NULL);
+  want.len = 0;
+  str_add(&want, "10000001 11100000010 001001 1 0 00000000 0 10 10 10 0101");
+  str_add(&want, "11100000011 110111 11100000100");
+  check_blocks(name, &want, 0, 0, num_blocks);
+  round_trip(name, &fmt, 4);
+  result(name, before);
+}
+
+static void test_hit_limit(void) {
+  const char *name = "hit_limit";
+  int before = failed;
+  static bitstr_t want;
+  int sent[1];
+  int limits[3] = {5, 9, 10};
+  int kept[3] = {2, 3, 4};
+
+  events[0].tag = 0x3c;
+  events[0].truncated = 0;
+  events[0].num_regions = 4;
+  events[0].region[0] = (test_region_t){2, 5, 0x0007, 0};
+  events[0].region[1] = (test_region_t){2, 6, 0x0300, 0};
+  events[0].region[2] = (test_region_t){2, 7, 0x000f, 0};
+  events[0].region[3] = (test_region_t){4, 0, 0x0001, 0};
+
+  test_format_t fmt = {0, 0, 0, 0, 5};
+  int num_blocks = encode(&fmt, 1, sent);
+  str_add(&want, "00111100 000010 0 0 00000101 0000000000000111");
+  str_add(&want, "1 1 0000001100000000 110111");
+  check_blocks(name, &want, 0, 0, num_blocks);
+  check(sent[0] == 1, name, "limited event not reported truncated");
+
+  sby_model_dec_reset();
+  for (int i = 0; i < 3; i++) {
+    fmt.hit_limit = limits[i];
+    encode(&fmt, 1, sent);
+    check(sent[0] == (kept[i] < 4), name, "limit %d truncation %d", limits[i],
+          sent[0]);
+    check(surviving(&events[0], limits[i]) == kept[i], name,
+          "limit %d keeps %d regions", limits[i], surviving(&events[0], limits[i]));
+    round_trip(name, &fmt, 1);
+  }
+  result(name, before);
+}
+
+/* CLUSTERS */
+static int matrix[192][48]; /* hit maps by qrow and ccol - 1 */
+
+static void make_cluster_event(double occupancy, int size) {
+  double mean = occupancy * 384.0 * 384.0 / size;
+  int clusters = (int)mean;
+  test_event_t *event = &events[0];
+
+  if ((double)(rng() % 1000000) / 1e6 < mean - clusters) clusters++;
+  memset(matrix, 0, sizeof(matrix));
+  for (int c = 0; c < clusters; c++) {
+    int row = rng_below(384);
+    int col = rng_below(384);
+    int along_rows = rng_below(2);
+    for (int p = 0; p < size; p++) {
+      int r = along_rows ? row + p : row;
+      int k = along_rows ? col : col + p;
+      if (r >= 384 || k >= 384) break;
+      matrix[r / 2][k / 8] |= 1 << ((r % 2) * 8 + k % 8);
+    }
+  }
+
+  event->tag = rng_below(256);
+  event->truncated = 0;
+  event->num_regions = 0;
+  for (int ccol = 1; ccol <= 48; ccol++)
+    for (int qrow = 0; qrow < 192; qrow++)
+      if (matrix[qrow][ccol - 1] && event->num_regions < MAX_TEST_REGIONS) {
+        test_region_t *region = &event->region[event->num_regions++];
+        *region = (test_region_t){ccol, qrow, matrix[qrow][ccol - 1], rng()};
+      }
+}
+
+static void test_cluster_size(void) {
+  const char *name = "cluster_size";
+  int before = failed;
+  double occupancy[5] = {1e-6, 1e-5, 1e-4, 1e-3, 1e-2};
+  int sizes[4] = {2, 3, 5, 10};
+  int hits = 0;
+
+  sby_model_dec_reset();
+  for (int o = 0; o < 5; o++) {
+    for (int s = 0; s < 4; s++) {
+      long plain_bits = 0;
+      long tree_bits = 0;
+      for (int e = 0; e < 40; e++) {
+        make_cluster_event(occupancy[o], sizes[s]);
+        for (int tree = 0; tree < 2; tree++) {
+          test_format_t fmt = {tree, 1, 0, 0, 0};
+          hits += round_trip(name, &fmt, 1);
+          if (tree)
+            tree_bits += sby_model_enc_stream_bits();
+          else
+            plain_bits += sby_model_enc_stream_bits();
+        }
+      }
+      check(tree_bits <= plain_bits, name,
+            "occupancy %g size %d: tree %ld bits, plain %ld", occupancy[o],
+            sizes[s], tree_bits, plain_bits);
+      if (o == 3)
+        printf("  occupancy %g size %2d: tree %ld, plain %ld bits\n",
+               occupancy[o], sizes[s], tree_bits, plain_bits);
+    }
+  }
+  printf("  %d clustered hits round-tripped\n", hits);
+  result(name, before);
+}
+
+/* MALFORMED STREAMS */
+typedef struct {
+  const char *what;
+  const char *bits;
+  int tot_en;
+  int expect;
+} bad_stream_t;
+
+/* Decodes a hand-written stream, plain mode, no chip ID, then a good stream
+   to show that the decoder recovers. Returns the first error. */
+static int decode_string(const char *bits, int tot_en, int drop_ns) {
+  static bitstr_t str;
+  static uint64_t data[MAX_BLOCKS];
+  test_format_t fmt = {0, tot_en, 0, 0, 0};
+  int count;
+  int error;
+
+  str.len = 0;
+  str_add(&str, bits);
+  count = str_blocks(&str, 0, 0, data);
+  if (drop_ns) data[0] &= ~(1ull << 63);
+  sby_model_dec_reset();
+  error = decode_blocks(&fmt, data, count);
+  sby_model_dec_flush();
+  if (!error) error = sby_model_dec_last_error();
+  return error;
+}
+
+static void test_decoder_rejects(void) {
+  const char *name = "decoder_rejects";
+  int before = failed;
+  static char text[4096];
+  static const bad_stream_t cases[] = {
+      {"ccol 49", "00000001 110001", 0, SBY_DEC_ERR_CCOL},
+      {"ccol 54", "00000001 110110", 0, SBY_DEC_ERR_CCOL},
+      {"qrow 192", "00000001 000001 1 0 11000000 0000000000000001", 0,
+       SBY_DEC_ERR_QROW},
+      {"neighbor past 191",
+       "00000001 000001 0 0 10111111 0000000000000001 1 1 0000000000000001", 0,
+       SBY_DEC_ERR_QROW},
+      {"ccol backwards",
+       "00000001 000101 1 0 00000011 0000000000000001"
+       " 000011 1 0 00000011 0000000000000001",
+       0, SBY_DEC_ERR_ORDER},
+      {"ccol repeated",
+       "00000001 000101 1 0 00000011 0000000000000001"
+       " 000101 1 0 00000100 0000000000000001",
+       0, SBY_DEC_ERR_ORDER},
+      {"qrow backwards",
+       "00000001 000001 0 0 00001010 0000000000000001"
+       " 1 0 00001001 0000000000000001",
+       0, SBY_DEC_ERR_ORDER},
+      {"neighbor not flagged",
+       "00000001 000001 0 0 00001010 0000000000000001"
+       " 1 0 00001011 0000000000000001",
+       0, SBY_DEC_ERR_ORDER},
+      {"neighbor on first region", "00000001 000001 1 1 0000000000000001", 0,
+       SBY_DEC_ERR_ORDER},
+      {"empty hit map", "00000001 000001 1 0 00000000 0000000000000000", 0,
+       SBY_DEC_ERR_HITMAP},
+      {"region after marker",
+       "00000001 110111 000001 1 0 00000000 0000000000000001", 0,
+       SBY_DEC_ERR_ORDER},
+      {"two markers", "00000001 110111 110111", 0, SBY_DEC_ERR_CCOL},
+      {"record cut short",
+       "00000001 000001 1 0 00000000 1111111111111111 0001 0010 0011", 1,
+       SBY_DEC_ERR_TRUNCATED},
+      {"bits after the end code", "00000001 000000 0001", 0,
+       SBY_DEC_ERR_PADDING},
+  };
+
+  for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    int error = decode_string(cases[i].bits, cases[i].tot_en, 0);
+    check(error == cases[i].expect, name, "%s: error %d, expected %d",
+          cases[i].what, error, cases[i].expect);
+  }
+
+  /* stream start without NS */
+  check(decode_string("00000001", 0, 1) == SBY_DEC_ERR_NO_NS, name,
+        "missing NS accepted");
+
+  /* 17 events in one stream */
+  strcpy(text, "00000001");
+  for (int e = 0; e < 16; e++) strcat(text, " 11100000001");
+  check(decode_string(text, 0, 0) == SBY_DEC_ERR_TAG, name,
+        "17 events accepted");
+  strcpy(text, "00000001");
+  for (int e = 0; e < 15; e++) strcat(text, " 11100000001");
+  check(decode_string(text, 0, 0) == 0 && sby_model_dec_num_events() == 16, name,
+        "16 events refused");
+
+  /* internal tags 0 to 31 start with code 56 */
+  check(decode_string("00010000 11100000101 11100011111", 0, 0) == 0, name,
+        "code 56 refused as an internal tag");
+  int tag, truncated, num_regions, stream, first;
+  sby_model_dec_get_event(2, &tag, &truncated, &num_regions, &stream, &first);
+  check(sby_model_dec_num_events() == 3 && tag == 0x1f && !first, name,
+        "internal tag 1f decoded as %02x", tag);
+
+  /* a block of padding alone, and a data block after the end code */
+  test_format_t fmt = {0, 0, 0, 0, 0};
+  uint64_t data[3];
+  strcpy(text, "00000001");
+  for (int e = 0; e < 5; e++) strcat(text, " 11100000001");
+  static bitstr_t str;
+  str.len = 0;
+  str_add(&str, text);
+  check(str.len == 63, name, "directed stream is %d bits", str.len);
+  str_blocks(&str, 0, 0, data);
+  data[1] = 0;
+  sby_model_dec_reset();
+  check(decode_blocks(&fmt, data, 2) == SBY_DEC_ERR_PADDING, name,
+        "padding-only block accepted");
+  str.len = 0;
+  str_add(&str, "00000001 000000");
+  str_blocks(&str, 0, 0, data);
+  data[1] = 1;
+  sby_model_dec_reset();
+  check(decode_blocks(&fmt, data, 2) == SBY_DEC_ERR_NO_NS, name,
+        "block after the end code accepted");
+
+  /* recovery at the next NS block */
+  data[2] = (1ull << 63) | (0x42ull << 55);
+  check(sby_model_dec_block(data[2]) == 0, name, "no recovery at NS");
+  sby_model_dec_flush();
+  sby_model_dec_get_event(sby_model_dec_num_events() - 1, &tag, &truncated,
+                          &num_regions, &stream, &first);
+  check(tag == 0x42 && first, name, "recovered stream decoded as tag %02x", tag);
+
+  /* chip ID changes inside a stream */
+  fmt.chipid_en = 1;
+  strcat(text, " 11100000001");
+  str.len = 0;
+  str_add(&str, text);
+  check(str_blocks(&str, 1, 1, data) == 2, name, "chip ID stream length");
+  data[1] ^= 3ull << 61;
+  sby_model_dec_reset();
+  check(decode_blocks(&fmt, data, 2) == SBY_DEC_ERR_CHIPID, name,
+        "chip ID change accepted");
+  result(name, before);
+}
+
+static void test_encoder_checks(void) {
+  const char *name = "encoder_checks";
+  int before = failed;
+  int errors = sby_model_enc_errors();
+
+  sby_model_enc_stream_begin(0, 1, 0, 0, 0);
+  sby_model_enc_event_begin(1);
+  sby_model_enc_region(3, 10, 1, 0);
+  sby_model_enc_region(3, 10, 1, 0); /* repeated */
+  sby_model_enc_region(2, 11, 1, 0); /* ccol backwards */
+  sby_model_enc_region(49, 0, 1, 0);
+  sby_model_enc_region(4, 192, 1, 0);
+  sby_model_enc_region(5, 0, 0, 0);
+  sby_model_enc_event_end(0);
+  sby_model_enc_stream_end();
+  check(sby_model_enc_errors() == errors + 5, name, "%d errors counted",
+        sby_model_enc_errors() - errors);
+  result(name, before);
+}
+
+int main(void) {
+  test_reference_example();
+  test_all_hitmaps();
+  test_full_region();
+  test_empty_event();
+  test_hit_limit();
+  test_chip_id();
+  test_events_per_stream();
+  test_payload_boundary();
+  test_random_round_trip();
+  test_cluster_size();
+  test_decoder_rejects();
+  test_encoder_checks();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,2 @@
+`verilator_config
+// Waivers for the shipped build, each with its reason.
