@@ -402,8 +402,11 @@ Registers
 ---------
 
 Addresses are 8 bits and data 16 bits. Configuration registers are
-triplicated and voted. A write outside a field's legal range stores the
-nearest legal value, and read-back shows the stored value. Reads of an
+triplicated and voted. For a numeric register the whole 16-bit word written
+is compared with the legal range, and a value outside it stores the nearest
+legal value (0x0101 written to EVENTS_PER_STREAM stores 16, 3 written to
+LANES stores 2). Bits outside the fields of FORMAT and POWER are ignored.
+Read-back shows the stored value. Reads of an
 unmapped address return 0. Writes to an unmapped or read-only address are
 ignored. Counters are 16 bits, saturate at ``16'hFFFF`` and are cleared by a
 write of any value. The C header ``sw/sby_regs.h`` carries the same map.
@@ -495,7 +498,7 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
    * - 0x17
      - SEU_CORRECTED
      - counter
-     - triplicated bits rewritten from the vote
+     - triplicated registers rewritten from the vote, one per register and cycle
      - 0
    * - 0x18
      - READBACK_DROPPED
@@ -520,9 +523,12 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
 
 Timing of register access:
 
-* A write is applied 2 cycles after its last symbol. A read that follows it
-  on the port returns the new value.
-* A read samples the register 2 cycles after its last symbol.
+* A write is applied at the second clock edge after its last symbol. A read
+  that follows it on the port returns the new value.
+* A read samples the register in the cycle after its last symbol. Its
+  read-back block enters the read-back queue at the second edge after the
+  last symbol, and the queue's fullness is judged in the cycle after the last
+  symbol.
 * A counter write and an increment in the same cycle leave the counter at
   zero: the write wins and that increment is lost.
 * The event builder takes a snapshot of FORMAT, LANES, EVENTS_PER_STREAM and

@@ -4,7 +4,7 @@ hierarchy -check -top sby_top
 proc
 opt_clean
 check -assert
-# the clock-gate wrapper holds the only intended latch
-select -assert-count 1 sby_clock_gate/t:$dlatch
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr %u %u %u sby_clock_gate %d
-tee -o build/elab/stat.txt stat
+# one intended latch per clock branch, all inside the clock-gate wrapper
+select -assert-count 27 t:$dlatch a:src=*sby_clock_gate.sv* %i
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr t:$_DLATCH* %u %u %u %u a:src=*sby_clock_gate.sv* %d
+tee -q -o build/elab/stat.txt stat

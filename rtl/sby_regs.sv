@@ -1,0 +1,364 @@
+// Configuration and status registers with triplicated configuration.
+module sby_regs
+  import sby_pkg::*;
+(
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_wr,
+    input  logic                                 i_rd,
+    input  logic          [ REG_ADDR_W-1:0]      i_addr,
+    input  logic          [ REG_DATA_W-1:0]      i_wdata,
+    output sby_cfg_t                             o_cfg,
+    input  logic                                 i_trig_accepted,
+    input  logic                                 i_trig_refused,
+    input  logic          [ NUM_GROUPS-1:0]      i_eoc_overflow,
+    input  logic          [ NUM_GROUPS-1:0][2:0] i_col_timeouts,
+    input  logic          [ NUM_GROUPS-1:0][2:0] i_col_errors,
+    input  logic                                 i_hit_limit_trunc,
+    input  logic                                 i_cmd_error,
+    input  logic                                 i_trig_seu,
+    input  logic          [IN_FLIGHT_W-1:0]      i_in_flight,
+    input  logic                                 i_cmd_locked,
+    output logic                                 o_rb_valid,
+    output sby_readback_t                        o_rb,
+    input  logic                                 i_rb_full,
+    output logic                                 o_clk_req
+);
+
+  localparam int unsigned FORMAT_W = 3 + CHIPID_W;  // tree, ToT and chip-ID enables, chip ID
+  localparam int unsigned TIMEOUT_W = 8;
+  localparam int unsigned PERIOD_W = 8;
+  localparam int unsigned CNT_W = REG_DATA_W;
+  localparam int unsigned INC_W = 6;  // up to 8 groups x 6 columns per cycle
+  localparam logic [CNT_W-1:0] CNT_MAX = '1;
+
+  // Configuration registers, one TMR register each
+  localparam int unsigned CFG_FORMAT = 0;
+  localparam int unsigned CFG_LANES = 1;
+  localparam int unsigned CFG_EPS = 2;
+  localparam int unsigned CFG_HIT_LIMIT = 3;
+  localparam int unsigned CFG_TIMEOUT = 4;
+  localparam int unsigned CFG_WATERMARK = 5;
+  localparam int unsigned CFG_PERIOD = 6;
+  localparam int unsigned CFG_POWER = 7;
+  localparam int unsigned NUM_CFG = 8;
+
+  // Counters, in address order from REG_TRIG_ACCEPTED
+  localparam int unsigned CNT_TRIG_ACCEPTED = 0;
+  localparam int unsigned CNT_TRIG_REFUSED = 1;
+  localparam int unsigned CNT_EOC_OVERFLOW = 2;
+  localparam int unsigned CNT_COL_TIMEOUTS = 3;
+  localparam int unsigned CNT_COL_ERRORS = 4;
+  localparam int unsigned CNT_HIT_LIMIT_TRUNC = 5;
+  localparam int unsigned CNT_CMD_ERRORS = 6;
+  localparam int unsigned CNT_SEU_CORRECTED = 7;
+  localparam int unsigned CNT_READBACK_DROPPED = 8;
+  localparam int unsigned NUM_CNT = 9;
+
+  logic [NUM_CFG-1:0] cfg_we;
+  logic [NUM_CFG-1:0] cfg_disagree;
+
+  logic [FORMAT_W-1:0] format_wd, format_q;
+  logic [LANE_CODE_W-1:0] lanes_wd, lanes_q;
+  logic [EPS_W-1:0] eps_wd, eps_q;
+  logic [HIT_LIMIT_W-1:0] hit_limit_wd, hit_limit_q;
+  logic [TIMEOUT_W-1:0] timeout_wd, timeout_q;
+  logic [EOC_FREE_W-1:0] watermark_wd, watermark_q;
+  logic [PERIOD_W-1:0] period_wd, period_q;
+  logic power_wd, power_q;
+
+  logic [NUM_CNT-1:0][CNT_W-1:0] cnt_r, cnt_nxt;
+  logic [NUM_CNT-1:0][INC_W-1:0] cnt_inc;
+  logic [NUM_CNT-1:0][CNT_W:0] cnt_sum;
+  logic [NUM_CNT-1:0] cnt_we;
+  logic inc_any;
+  logic rb_drop;
+
+  logic [REG_DATA_W-1:0] rd_data;
+  logic rb_valid_r;
+  sby_readback_t rb_r;
+
+  // WRITE DECODE AND CLAMPING
+  // Numeric fields compare the whole 16-bit word, so a value above the field
+  // width is clamped rather than truncated.
+  always_comb begin
+    cfg_we = '0;
+    cfg_we[CFG_FORMAT] = i_wr && (i_addr == REG_FORMAT);
+    cfg_we[CFG_LANES] = i_wr && (i_addr == REG_LANES);
+    cfg_we[CFG_EPS] = i_wr && (i_addr == REG_EVENTS_PER_STREAM);
+    cfg_we[CFG_HIT_LIMIT] = i_wr && (i_addr == REG_HIT_LIMIT);
+    cfg_we[CFG_TIMEOUT] = i_wr && (i_addr == REG_COL_TIMEOUT);
+    cfg_we[CFG_WATERMARK] = i_wr && (i_addr == REG_EOC_WATERMARK);
+    cfg_we[CFG_PERIOD] = i_wr && (i_addr == REG_SERVICE_PERIOD);
+    cfg_we[CFG_POWER] = i_wr && (i_addr == REG_POWER);
+
+    format_wd = i_wdata[FORMAT_W-1:0];
+    lanes_wd = (i_wdata >= REG_DATA_W'(LANES_4)) ? LANES_4 : i_wdata[LANE_CODE_W-1:0];
+    hit_limit_wd = i_wdata;
+    power_wd = i_wdata[0];
+
+    if (i_wdata < REG_DATA_W'(1)) begin
+      eps_wd = EPS_W'(1);
+    end else if (i_wdata > REG_DATA_W'(MAX_EPS)) begin
+      eps_wd = EPS_W'(MAX_EPS);
+    end else begin
+      eps_wd = i_wdata[EPS_W-1:0];
+    end
+
+    if (i_wdata < REG_DATA_W'(MIN_COL_TIMEOUT)) begin
+      timeout_wd = TIMEOUT_W'(MIN_COL_TIMEOUT);
+    end else if (i_wdata > REG_DATA_W'({TIMEOUT_W{1'b1}})) begin
+      timeout_wd = '1;
+    end else begin
+      timeout_wd = i_wdata[TIMEOUT_W-1:0];
+    end
+
+    if (i_wdata > REG_DATA_W'(EOC_SLOTS)) begin
+      watermark_wd = EOC_FREE_W'(EOC_SLOTS);
+    end else begin
+      watermark_wd = i_wdata[EOC_FREE_W-1:0];
+    end
+
+    if (i_wdata < REG_DATA_W'(1)) begin
+      period_wd = PERIOD_W'(1);
+    end else if (i_wdata > REG_DATA_W'({PERIOD_W{1'b1}})) begin
+      period_wd = '1;
+    end else begin
+      period_wd = i_wdata[PERIOD_W-1:0];
+    end
+  end
+
+  // CONFIGURATION
+  sby_tmr_reg #(
+      .WIDTH(FORMAT_W),
+      .RESET(FORMAT_W'(RST_FORMAT))
+  ) u_format (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_FORMAT]),
+      .i_wd      (format_wd),
+      .o_q       (format_q),
+      .o_disagree(cfg_disagree[CFG_FORMAT])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(LANE_CODE_W),
+      .RESET(LANE_CODE_W'(RST_LANES))
+  ) u_lanes (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_LANES]),
+      .i_wd      (lanes_wd),
+      .o_q       (lanes_q),
+      .o_disagree(cfg_disagree[CFG_LANES])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(EPS_W),
+      .RESET(EPS_W'(RST_EVENTS_PER_STREAM))
+  ) u_events_per_stream (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_EPS]),
+      .i_wd      (eps_wd),
+      .o_q       (eps_q),
+      .o_disagree(cfg_disagree[CFG_EPS])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(HIT_LIMIT_W),
+      .RESET(HIT_LIMIT_W'(RST_HIT_LIMIT))
+  ) u_hit_limit (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_HIT_LIMIT]),
+      .i_wd      (hit_limit_wd),
+      .o_q       (hit_limit_q),
+      .o_disagree(cfg_disagree[CFG_HIT_LIMIT])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(TIMEOUT_W),
+      .RESET(TIMEOUT_W'(RST_COL_TIMEOUT))
+  ) u_col_timeout (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_TIMEOUT]),
+      .i_wd      (timeout_wd),
+      .o_q       (timeout_q),
+      .o_disagree(cfg_disagree[CFG_TIMEOUT])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(EOC_FREE_W),
+      .RESET(EOC_FREE_W'(RST_EOC_WATERMARK))
+  ) u_eoc_watermark (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_WATERMARK]),
+      .i_wd      (watermark_wd),
+      .o_q       (watermark_q),
+      .o_disagree(cfg_disagree[CFG_WATERMARK])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(PERIOD_W),
+      .RESET(PERIOD_W'(RST_SERVICE_PERIOD))
+  ) u_service_period (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_PERIOD]),
+      .i_wd      (period_wd),
+      .o_q       (period_q),
+      .o_disagree(cfg_disagree[CFG_PERIOD])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(1),
+      .RESET(RST_POWER[0])
+  ) u_power (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_POWER]),
+      .i_wd      (power_wd),
+      .o_q       (power_q),
+      .o_disagree(cfg_disagree[CFG_POWER])
+  );
+
+  always_comb begin
+    o_cfg                   = '0;
+    o_cfg.fmt               = sby_fmt_t'({lanes_q, format_q});
+    o_cfg.events_per_stream = eps_q;
+    o_cfg.hit_limit         = hit_limit_q;
+    o_cfg.col_timeout       = timeout_q;
+    o_cfg.eoc_watermark     = watermark_q;
+    o_cfg.service_period    = period_q;
+    o_cfg.gate_en           = power_q;
+  end
+
+  // COUNTER INCREMENTS
+  always_comb begin
+    cnt_inc = '0;
+    cnt_inc[CNT_TRIG_ACCEPTED] = INC_W'(i_trig_accepted);
+    cnt_inc[CNT_TRIG_REFUSED] = INC_W'(i_trig_refused);
+    cnt_inc[CNT_HIT_LIMIT_TRUNC] = INC_W'(i_hit_limit_trunc);
+    cnt_inc[CNT_CMD_ERRORS] = INC_W'(i_cmd_error);
+    cnt_inc[CNT_SEU_CORRECTED] = INC_W'(i_trig_seu);
+    cnt_inc[CNT_READBACK_DROPPED] = INC_W'(rb_drop);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      cnt_inc[CNT_EOC_OVERFLOW] += INC_W'(i_eoc_overflow[g]);
+      cnt_inc[CNT_COL_TIMEOUTS] += INC_W'(i_col_timeouts[g]);
+      cnt_inc[CNT_COL_ERRORS] += INC_W'(i_col_errors[g]);
+    end
+    for (int c = 0; c < NUM_CFG; c++) begin
+      cnt_inc[CNT_SEU_CORRECTED] += INC_W'(cfg_disagree[c]);
+    end
+  end
+
+  assign rb_drop = i_rd && i_rb_full;
+
+  // COUNTERS
+  // A write clears a counter and wins over an increment in the same cycle.
+  always_comb begin
+    for (int n = 0; n < NUM_CNT; n++) begin
+      cnt_sum[n] = {1'b0, cnt_r[n]} + (CNT_W + 1)'(cnt_inc[n]);
+      cnt_we[n]  = i_wr && (i_addr == REG_TRIG_ACCEPTED + REG_ADDR_W'(n));
+      if (cnt_we[n]) begin
+        cnt_nxt[n] = '0;
+      end else if (cnt_sum[n][CNT_W]) begin
+        cnt_nxt[n] = CNT_MAX;
+      end else begin
+        cnt_nxt[n] = cnt_sum[n][CNT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= '0;
+    end else begin
+      cnt_r <= cnt_nxt;
+    end
+  end
+
+  // READ MUX
+  always_comb begin
+    rd_data = '0;
+    unique case (i_addr)
+      REG_FORMAT:            rd_data = REG_DATA_W'(format_q);
+      REG_LANES:             rd_data = REG_DATA_W'(lanes_q);
+      REG_EVENTS_PER_STREAM: rd_data = REG_DATA_W'(eps_q);
+      REG_HIT_LIMIT:         rd_data = hit_limit_q;
+      REG_COL_TIMEOUT:       rd_data = REG_DATA_W'(timeout_q);
+      REG_EOC_WATERMARK:     rd_data = REG_DATA_W'(watermark_q);
+      REG_SERVICE_PERIOD:    rd_data = REG_DATA_W'(period_q);
+      REG_POWER:             rd_data = REG_DATA_W'(power_q);
+      REG_TRIG_ACCEPTED:     rd_data = cnt_r[CNT_TRIG_ACCEPTED];
+      REG_TRIG_REFUSED:      rd_data = cnt_r[CNT_TRIG_REFUSED];
+      REG_EOC_OVERFLOW:      rd_data = cnt_r[CNT_EOC_OVERFLOW];
+      REG_COL_TIMEOUTS:      rd_data = cnt_r[CNT_COL_TIMEOUTS];
+      REG_COL_ERRORS:        rd_data = cnt_r[CNT_COL_ERRORS];
+      REG_HIT_LIMIT_TRUNC:   rd_data = cnt_r[CNT_HIT_LIMIT_TRUNC];
+      REG_CMD_ERRORS:        rd_data = cnt_r[CNT_CMD_ERRORS];
+      REG_SEU_CORRECTED:     rd_data = cnt_r[CNT_SEU_CORRECTED];
+      REG_READBACK_DROPPED:  rd_data = cnt_r[CNT_READBACK_DROPPED];
+      REG_IN_FLIGHT:         rd_data = REG_DATA_W'(i_in_flight);
+      REG_CHIP_STATUS:       rd_data = REG_DATA_W'(i_cmd_locked);
+      REG_CHIP_ID_CODE:      rd_data = CHIP_ID_CODE;
+      default:               rd_data = '0;
+    endcase
+  end
+
+  // READ-BACK
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_valid_r <= 1'b0;
+      rb_r       <= '0;
+    end else begin
+      rb_valid_r <= i_rd && !i_rb_full;
+      if (i_rd && !i_rb_full) begin
+        rb_r.addr <= i_addr;
+        rb_r.data <= rd_data;
+      end
+    end
+  end
+
+  assign o_rb_valid = rb_valid_r;
+  assign o_rb       = rb_r;
+
+  // CLOCK REQUEST
+  always_comb begin
+    inc_any = 1'b0;
+    for (int n = 0; n < NUM_CNT; n++) begin
+      inc_any |= cnt_inc[n] != '0;
+    end
+  end
+
+  assign o_clk_req = i_wr || i_rd || rb_valid_r || inc_any;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_rb_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rb_valid |=> !o_rb_valid);
+  a_rd_wr_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd && i_wr));
+  a_rb_follows_rd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd && !i_rb_full |=> o_rb_valid && o_rb.addr == $past(
+      i_addr
+  ));
+  a_col_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cnt_inc[CNT_COL_TIMEOUTS] <= INC_W'(NUM_GROUPS * CCOL_PER_GROUP) &&
+        cnt_inc[CNT_COL_ERRORS] <= INC_W'(NUM_GROUPS * CCOL_PER_GROUP));
+  a_format_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lanes_q != 2'd3 && eps_q >= EPS_W'(1) && eps_q <= EPS_W'(MAX_EPS) &&
+        timeout_q >= TIMEOUT_W'(MIN_COL_TIMEOUT) && watermark_q <= EOC_FREE_W'(EOC_SLOTS) &&
+        period_q != '0);
+  a_gated_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_clk_req |-> cnt_nxt == cnt_r && cfg_we == '0 && cfg_disagree == '0);
+`endif
+
+endmodule

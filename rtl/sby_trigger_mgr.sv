@@ -1,0 +1,151 @@
+// Trigger manager: ITAG allocation, retirement and the triplicated tag table.
+module sby_trigger_mgr
+  import sby_pkg::*;
+(
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_trig_valid,
+    input  logic   [      TAG_W-1:0]             i_trig_tag,
+    input  logic   [            2:0]             i_retire_cnt,
+    input  logic   [ BEAT_SLOTS-1:0][ITAG_W-1:0] i_tag_rd_itag,
+    output logic   [ BEAT_SLOTS-1:0][ TAG_W-1:0] o_tag_rd_tag,
+    output itagl_t                               o_alloc_ptr,
+    output itagl_t                               o_retire_ptr,
+    output logic   [IN_FLIGHT_W-1:0]             o_in_flight,
+    output logic                                 o_mat_trig,
+    output itagl_t                               o_mat_trig_itag,
+    output logic                                 o_accepted,
+    output logic                                 o_refused,
+    output logic                                 o_seu_corrected,
+    output logic                                 o_clk_req
+);
+
+  localparam int unsigned TABLE_DEPTH = MAX_IN_FLIGHT;
+
+  itagl_t alloc_ptr;
+  itagl_t retire_ptr;
+  itagl_t alloc_nxt;
+  itagl_t retire_nxt;
+  logic [IN_FLIGHT_W-1:0] in_flight;
+  logic full;
+  logic accept;
+  logic alloc_disagree;
+  logic retire_disagree;
+
+  logic [TABLE_DEPTH-1:0] tag_we;
+  logic [TABLE_DEPTH-1:0][TAG_W-1:0] tag_q;
+  logic [TABLE_DEPTH-1:0] tag_disagree;
+
+  logic mat_trig_r;
+  itagl_t mat_trig_itag_r;
+  logic refused_r;
+
+  // ADMISSION
+  // Only the registered pointers count, so a retirement in the same cycle
+  // never rescues a trigger that finds 64 in flight.
+  assign in_flight = alloc_ptr - retire_ptr;
+  assign full = in_flight >= IN_FLIGHT_W'(MAX_IN_FLIGHT);
+  assign accept = i_trig_valid && !full;
+
+  assign alloc_nxt = accept ? alloc_ptr + 1'b1 : alloc_ptr;
+  assign retire_nxt = retire_ptr + itagl_t'(i_retire_cnt);
+
+  // POINTERS
+  sby_tmr_reg #(
+      .WIDTH(ITAGL_W),
+      .RESET('0)
+  ) u_alloc_ptr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (accept),
+      .i_wd      (alloc_nxt),
+      .o_q       (alloc_ptr),
+      .o_disagree(alloc_disagree)
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(ITAGL_W),
+      .RESET('0)
+  ) u_retire_ptr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (i_retire_cnt != '0),
+      .i_wd      (retire_nxt),
+      .o_q       (retire_ptr),
+      .o_disagree(retire_disagree)
+  );
+
+  // TAG TABLE
+  for (genvar e = 0; e < TABLE_DEPTH; e++) begin : g_tag
+    assign tag_we[e] = accept && (alloc_ptr[ITAG_W-1:0] == ITAG_W'(e));
+
+    sby_tmr_reg #(
+        .WIDTH(TAG_W),
+        .RESET('0)
+    ) u_tag (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_we      (tag_we[e]),
+        .i_wd      (i_trig_tag),
+        .o_q       (tag_q[e]),
+        .o_disagree(tag_disagree[e])
+    );
+  end
+
+  for (genvar k = 0; k < BEAT_SLOTS; k++) begin : g_rd
+    assign o_tag_rd_tag[k] = tag_q[i_tag_rd_itag[k]];
+  end
+
+  // MATRIX STROBE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mat_trig_r      <= 1'b0;
+      mat_trig_itag_r <= '0;
+      refused_r       <= 1'b0;
+    end else begin
+      mat_trig_r <= accept;
+      refused_r  <= i_trig_valid && full;
+      if (accept) begin
+        mat_trig_itag_r <= alloc_ptr;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign o_alloc_ptr = alloc_ptr;
+  assign o_retire_ptr = retire_ptr;
+  assign o_in_flight = in_flight;
+  assign o_mat_trig = mat_trig_r;
+  assign o_mat_trig_itag = mat_trig_itag_r;
+  assign o_accepted = mat_trig_r;
+  assign o_refused = refused_r;
+  assign o_seu_corrected = alloc_disagree || retire_disagree || (|tag_disagree);
+
+  // CLOCK REQUEST
+  assign o_clk_req = i_trig_valid || (i_retire_cnt != '0) || mat_trig_r || refused_r ||
+      o_seu_corrected;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_in_flight_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_flight <= IN_FLIGHT_W'(MAX_IN_FLIGHT));
+  a_retire_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) IN_FLIGHT_W'(i_retire_cnt) <= in_flight);
+  a_retire_cnt_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_cnt <= 3'(BEAT_SLOTS));
+  a_refuse_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trig_valid && full |=> o_refused && !o_mat_trig);
+  a_strobe_itag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |=> o_mat_trig && o_mat_trig_itag == $past(
+      alloc_ptr
+  ));
+  a_strobes_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_clk_req |-> !mat_trig_r && !refused_r && alloc_nxt == alloc_ptr &&
+        retire_nxt == retire_ptr && tag_we == '0 && !o_seu_corrected);
+`endif
+
+endmodule

@@ -1,0 +1,110 @@
+#ifndef SBY_REGS_H
+#define SBY_REGS_H
+
+/* Register addresses (8-bit address, 16-bit data) */
+#define SBY_REG_FORMAT            0x00u
+#define SBY_REG_LANES             0x01u
+#define SBY_REG_EVENTS_PER_STREAM 0x02u
+#define SBY_REG_HIT_LIMIT         0x03u
+#define SBY_REG_COL_TIMEOUT       0x04u
+#define SBY_REG_EOC_WATERMARK     0x05u
+#define SBY_REG_SERVICE_PERIOD    0x06u
+#define SBY_REG_POWER             0x07u
+#define SBY_REG_TRIG_ACCEPTED     0x10u
+#define SBY_REG_TRIG_REFUSED      0x11u
+#define SBY_REG_EOC_OVERFLOW      0x12u
+#define SBY_REG_COL_TIMEOUTS      0x13u
+#define SBY_REG_COL_ERRORS        0x14u
+#define SBY_REG_HIT_LIMIT_TRUNC   0x15u
+#define SBY_REG_CMD_ERRORS        0x16u
+#define SBY_REG_SEU_CORRECTED     0x17u
+#define SBY_REG_READBACK_DROPPED  0x18u
+#define SBY_REG_IN_FLIGHT         0x19u
+#define SBY_REG_CHIP_STATUS       0x1Au
+#define SBY_REG_CHIP_ID_CODE      0x1Fu
+
+/* FORMAT fields */
+#define SBY_FORMAT_TREE_SHIFT      0u
+#define SBY_FORMAT_TREE_MASK       0x0001u
+#define SBY_FORMAT_TOT_EN_SHIFT    1u
+#define SBY_FORMAT_TOT_EN_MASK     0x0002u
+#define SBY_FORMAT_CHIPID_EN_SHIFT 2u
+#define SBY_FORMAT_CHIPID_EN_MASK  0x0004u
+#define SBY_FORMAT_CHIP_ID_SHIFT   3u
+#define SBY_FORMAT_CHIP_ID_MASK    0x0018u
+
+/* LANES field and lane codes */
+#define SBY_LANES_CODE_SHIFT 0u
+#define SBY_LANES_CODE_MASK  0x0003u
+#define SBY_LANES_1          0u
+#define SBY_LANES_2          1u
+#define SBY_LANES_4          2u
+
+/* Numeric fields and their legal ranges */
+#define SBY_EVENTS_PER_STREAM_SHIFT 0u
+#define SBY_EVENTS_PER_STREAM_MASK  0x001Fu
+#define SBY_EVENTS_PER_STREAM_MIN   1u
+#define SBY_EVENTS_PER_STREAM_MAX   16u
+#define SBY_HIT_LIMIT_SHIFT         0u
+#define SBY_HIT_LIMIT_MASK          0xFFFFu
+#define SBY_COL_TIMEOUT_SHIFT       0u
+#define SBY_COL_TIMEOUT_MASK        0x00FFu
+#define SBY_COL_TIMEOUT_MIN         4u
+#define SBY_COL_TIMEOUT_MAX         255u
+#define SBY_EOC_WATERMARK_SHIFT     0u
+#define SBY_EOC_WATERMARK_MASK      0x03FFu
+#define SBY_EOC_WATERMARK_MAX       512u
+#define SBY_SERVICE_PERIOD_SHIFT    0u
+#define SBY_SERVICE_PERIOD_MASK     0x00FFu
+#define SBY_SERVICE_PERIOD_MIN      1u
+#define SBY_SERVICE_PERIOD_MAX      255u
+
+/* POWER field */
+#define SBY_POWER_GATE_EN_SHIFT 0u
+#define SBY_POWER_GATE_EN_MASK  0x0001u
+
+/* Status fields */
+#define SBY_IN_FLIGHT_SHIFT          0u
+#define SBY_IN_FLIGHT_MASK           0x007Fu
+#define SBY_CHIP_STATUS_LOCKED_SHIFT 0u
+#define SBY_CHIP_STATUS_LOCKED_MASK  0x0001u
+#define SBY_COUNTER_MAX              0xFFFFu
+
+/* Reset values */
+#define SBY_RST_FORMAT            0x0002u
+#define SBY_RST_LANES             0x0000u
+#define SBY_RST_EVENTS_PER_STREAM 16u
+#define SBY_RST_HIT_LIMIT         0u
+#define SBY_RST_COL_TIMEOUT       32u
+#define SBY_RST_EOC_WATERMARK     192u
+#define SBY_RST_SERVICE_PERIOD    8u
+#define SBY_RST_POWER             0x0001u
+#define SBY_CHIP_ID_CODE          0x5B01u
+
+/* Control block types, bits 63:56 of a block with the control sideband set */
+#define SBY_CTRL_TYPE_SHIFT     56u
+#define SBY_CTRL_IDLE           0x01u
+#define SBY_CTRL_READBACK       0x02u
+#define SBY_CTRL_FORMAT         0x03u
+#define SBY_READBACK_ADDR_SHIFT 48u
+#define SBY_READBACK_DATA_SHIFT 32u
+
+/* Format marker payload, bits 6:0 of the block */
+#define SBY_MARKER_TREE_MASK      0x01u
+#define SBY_MARKER_TOT_EN_MASK    0x02u
+#define SBY_MARKER_CHIPID_EN_MASK 0x04u
+#define SBY_MARKER_CHIP_ID_SHIFT  3u
+#define SBY_MARKER_CHIP_ID_MASK   0x18u
+#define SBY_MARKER_LANES_SHIFT    5u
+#define SBY_MARKER_LANES_MASK     0x60u
+
+/* Command symbols */
+#define SBY_CMD_IDLE    0x6Au
+#define SBY_CMD_SYNC    0x81u
+#define SBY_CMD_TRIGGER 0x2Bu
+#define SBY_CMD_READ    0x2Du
+#define SBY_CMD_WRITE   0x33u
+#define SBY_CMD_CLEAR   0x35u
+#define SBY_CMD_DATA(n) (0x40u | ((n) & 0x0Fu))
+
+#endif
