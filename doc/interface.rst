@@ -248,8 +248,11 @@ Beat checks. A region beat is accepted only from the column being read, with
 the ITAGL of the read and a qrow above the previous beat of the read.
 Anything else is dropped, ``COL_ERRORS`` counts one and the segment is
 flagged truncated. A status answer with the wrong ITAGL is dropped and
-counted the same way. Answers and beats for an ITAGL older than the last
-clear are dropped without a count.
+counted the same way. A status answer or beat that arrives late, for an
+ITAGL whose segment the group has already closed or for a column already
+aborted for that ITAGL, is dropped without a count. Answers and beats for an
+ITAGL older than the last clear are dropped without a count too. A group
+probes an ITAGL at the earliest in the cycle after its trigger strobe.
 
 Watermark. Before a group reads a column it waits until its end-of-column
 buffer has at least ``EOC_WATERMARK`` free region slots (512 slots in all).

@@ -8,8 +8,14 @@ rtl/sby_trigger_mgr.sv
 rtl/sby_regs.sv
 rtl/sby_col_seq.sv
 rtl/sby_eoc_buffer.sv
+rtl/sby_event_walk.sv
+rtl/sby_event_select.sv
+rtl/sby_event_limit.sv
+rtl/sby_event_mark.sv
 rtl/sby_event_builder.sv
+rtl/sby_hitmap_slice.sv
 rtl/sby_hitmap_encoder.sv
+rtl/sby_tot_slice.sv
 rtl/sby_tot_packer.sv
 rtl/sby_stream_assembler.sv
 rtl/sby_block_splitter.sv
