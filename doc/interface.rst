@@ -289,8 +289,12 @@ format is the registers' reset values, and no marker is sent for it.
 Read-back. A register read produces one read-back block. Read-back blocks
 join the dealt sequence through a queue of four. While data blocks wait, at
 most one read-back block is sent per ``SERVICE_PERIOD`` data blocks. When no
-data waits, a read-back block is sent at once. A read that finds the queue
-full is dropped and ``READBACK_DROPPED`` counts it.
+data waits, a read-back block is sent at once. The count of data blocks
+since the last read-back block starts at zero after reset, so under a
+continuous backlog the first read-back block waits for ``SERVICE_PERIOD``
+data blocks. Read-back blocks that wait across a format change go after the
+markers, in the new deal. A read that finds the queue full is dropped and
+``READBACK_DROPPED`` counts it.
 
 Control blocks
 --------------

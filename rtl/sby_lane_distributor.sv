@@ -1,0 +1,273 @@
+// Lane distributor: deals data and read-back blocks over the active lanes.
+module sby_lane_distributor
+  import sby_pkg::*;
+(
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic          [          7:0]              i_service_period,
+    // BLOCKS
+    input  logic                                       i_valid,
+    input  sby_block_t                                 i_block,
+    output logic                                       o_ready,
+    // READ-BACK
+    input  logic                                       i_rb_valid,
+    input  sby_readback_t                              i_rb,
+    output logic                                       o_rb_full,
+    // FRAMERS
+    output logic          [NUM_LANES-1:0]              o_fr_valid,
+    output logic          [NUM_LANES-1:0][BLOCK_W-1:0] o_fr_data,
+    output logic          [NUM_LANES-1:0]              o_fr_ctrl,
+    input  logic          [NUM_LANES-1:0]              i_fr_ready,
+    input  logic          [NUM_LANES-1:0]              i_fr_empty,
+    output logic          [NUM_LANES-1:0]              o_lane_pd,
+    output logic                                       o_clk_req
+);
+
+  localparam int unsigned LANE_W = $clog2(NUM_LANES);
+  localparam int unsigned COUNT_W = LANE_W + 1;
+  localparam int unsigned FMT_W = $bits(sby_fmt_t);
+  localparam int unsigned SERVICE_W = 8;
+  localparam int unsigned CTRL_TYPE_W = 8;
+  localparam int unsigned MARKER_PAD_W = BLOCK_W - CTRL_TYPE_W - FMT_W;
+  localparam int unsigned RB_PAD_W = BLOCK_W - CTRL_TYPE_W - REG_ADDR_W - REG_DATA_W;
+  localparam int unsigned RB_PTR_W = $clog2(READBACK_DEPTH);
+  localparam int unsigned RB_COUNT_W = RB_PTR_W + 1;
+  localparam sby_fmt_t RESET_FMT = sby_fmt_t'({
+    RST_LANES[LANE_CODE_W-1:0], RST_FORMAT[FMT_W-LANE_CODE_W-1:0]
+  });
+  localparam logic [NUM_LANES-1:0] RESET_PD = ~NUM_LANES'(1);
+
+  function automatic logic [NUM_LANES-1:0] lane_mask(input logic [LANE_CODE_W-1:0] code);
+    case (code)
+      LANES_1: lane_mask = NUM_LANES'(4'b0001);
+      LANES_2: lane_mask = NUM_LANES'(4'b0011);
+      default: lane_mask = NUM_LANES'(4'b1111);
+    endcase
+  endfunction
+
+  // STATE
+  sby_fmt_t fmt_r;  // format of the blocks being dealt
+  sby_fmt_t fmt_nxt;
+  sby_fmt_t new_fmt_r;  // format announced by the pending markers
+  sby_fmt_t new_fmt_nxt;
+  logic change_r;  // markers pending, deal stopped
+  logic change_nxt;
+  logic [NUM_LANES-1:0] marker_r;
+  logic [NUM_LANES-1:0] marker_nxt;
+  logic [LANE_W-1:0] lane_r;
+  logic [LANE_W-1:0] lane_nxt;
+  logic [SERVICE_W-1:0] service_r;  // data blocks since the last read-back
+  logic [SERVICE_W-1:0] service_nxt;
+  logic [NUM_LANES-1:0] pd_r;
+  logic [NUM_LANES-1:0] pd_nxt;
+
+  sby_readback_t [READBACK_DEPTH-1:0] rb_mem_r;
+  sby_readback_t [READBACK_DEPTH-1:0] rb_mem_nxt;
+  logic [RB_PTR_W-1:0] rb_wr_r;
+  logic [RB_PTR_W-1:0] rb_wr_nxt;
+  logic [RB_PTR_W-1:0] rb_rd_r;
+  logic [RB_PTR_W-1:0] rb_rd_nxt;
+  logic [RB_COUNT_W-1:0] rb_count_r;
+  logic [RB_COUNT_W-1:0] rb_count_nxt;
+
+  // DEAL DECISION
+  logic [NUM_LANES-1:0] active;
+  logic [NUM_LANES-1:0] active_nxt;
+  logic [COUNT_W-1:0] lane_count;
+  logic [COUNT_W-1:0] lane_inc;
+  logic lane_free;
+  logic rb_waiting;
+  logic rb_due;
+  logic rb_pick;
+  logic fmt_differs;
+  logic send_rb;
+  logic send_data;
+  logic deal;
+  logic start_change;
+  logic commit;
+  logic rb_push;
+  logic [NUM_LANES-1:0] marker_push;
+  logic [NUM_LANES-1:0] deal_lane;
+
+  assign active       = lane_mask(fmt_r.lane_code);
+  assign lane_count   = COUNT_W'(lanes_active(fmt_r.lane_code));
+  assign lane_inc     = COUNT_W'(lane_r) + COUNT_W'(1);
+  assign lane_free    = i_fr_ready[lane_r];
+
+  assign rb_waiting   = (rb_count_r != '0);
+  assign rb_due       = rb_waiting && (service_r >= i_service_period);
+  assign rb_pick      = rb_due || !i_valid;
+  assign fmt_differs  = i_block.first && (i_block.fmt != fmt_r);
+
+  assign send_rb      = !change_r && rb_waiting && rb_pick && lane_free;
+  assign send_data    = !change_r && i_valid && !rb_due && !fmt_differs && lane_free;
+  assign deal         = send_rb || send_data;
+  assign start_change = !change_r && i_valid && !rb_due && fmt_differs;
+  assign commit       = change_r && (marker_r == '0);
+
+  assign o_ready      = !change_r && !rb_due && !fmt_differs && lane_free;
+  assign o_rb_full    = (rb_count_r == RB_COUNT_W'(READBACK_DEPTH));
+  assign rb_push      = i_rb_valid && !o_rb_full;
+
+  // FRAMER PUSHES
+  // A push is raised only toward a framer that shows ready in the same cycle,
+  // so o_fr_valid always means a transfer and never has to be held.
+  logic [BLOCK_W-1:0] out_data;
+  logic out_ctrl;
+  sby_readback_t rb_head;
+
+  assign rb_head     = rb_mem_r[rb_rd_r];
+  assign marker_push = {NUM_LANES{change_r}} & marker_r & i_fr_ready;
+  assign deal_lane   = deal ? (NUM_LANES'(1) << lane_r) : '0;
+  assign o_fr_valid  = marker_push | deal_lane;
+
+  always_comb begin
+    if (change_r) begin
+      out_data = {CTRL_FORMAT, MARKER_PAD_W'(0), new_fmt_r};
+    end else if (rb_waiting && rb_pick) begin
+      out_data = {CTRL_READBACK, rb_head.addr, rb_head.data, RB_PAD_W'(0)};
+    end else begin
+      out_data = i_block.data;
+    end
+  end
+
+  assign out_ctrl = change_r || (rb_waiting && rb_pick);
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    assign o_fr_data[l] = out_data;
+    assign o_fr_ctrl[l] = out_ctrl;
+  end
+
+  // NEXT STATE
+  always_comb begin
+    fmt_nxt      = fmt_r;
+    new_fmt_nxt  = new_fmt_r;
+    change_nxt   = change_r;
+    marker_nxt   = marker_r & ~marker_push;
+    lane_nxt     = lane_r;
+    service_nxt  = service_r;
+    rb_mem_nxt   = rb_mem_r;
+    rb_wr_nxt    = rb_wr_r;
+    rb_rd_nxt    = rb_rd_r;
+    rb_count_nxt = rb_count_r + RB_COUNT_W'(rb_push) - RB_COUNT_W'(send_rb);
+
+    // Format change
+    if (start_change) begin
+      new_fmt_nxt = i_block.fmt;
+      change_nxt  = 1'b1;
+      marker_nxt  = active;
+    end
+    if (commit) begin
+      fmt_nxt    = new_fmt_r;
+      change_nxt = 1'b0;
+      lane_nxt   = '0;
+    end
+
+    // Deal position
+    if (deal) begin
+      lane_nxt = (lane_inc == lane_count) ? '0 : lane_inc[LANE_W-1:0];
+    end
+
+    // Service period
+    if (send_rb) begin
+      service_nxt = '0;
+    end else if (send_data && (service_r != '1)) begin
+      service_nxt = service_r + SERVICE_W'(1);
+    end
+
+    // Read-back queue
+    if (rb_push) begin
+      rb_mem_nxt[rb_wr_r] = i_rb;
+      rb_wr_nxt = rb_wr_r + RB_PTR_W'(1);
+    end
+    if (send_rb) begin
+      rb_rd_nxt = rb_rd_r + RB_PTR_W'(1);
+    end
+  end
+
+  // POWER-DOWN
+  // A lane leaving the deal goes down once its framer has sent everything,
+  // the marker included. A lane joining it comes up at the commit, one cycle
+  // before the first deal can reach it.
+  assign active_nxt = commit ? lane_mask(new_fmt_r.lane_code) : active;
+  assign pd_nxt     = ~active_nxt & (pd_r | i_fr_empty);
+  assign o_lane_pd  = i_rst_n ? pd_r : RESET_PD;
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fmt_r      <= RESET_FMT;
+      new_fmt_r  <= RESET_FMT;
+      change_r   <= 1'b0;
+      marker_r   <= '0;
+      lane_r     <= '0;
+      service_r  <= '0;
+      pd_r       <= RESET_PD;
+      rb_wr_r    <= '0;
+      rb_rd_r    <= '0;
+      rb_count_r <= '0;
+    end else begin
+      fmt_r      <= fmt_nxt;
+      new_fmt_r  <= new_fmt_nxt;
+      change_r   <= change_nxt;
+      marker_r   <= marker_nxt;
+      lane_r     <= lane_nxt;
+      service_r  <= service_nxt;
+      pd_r       <= pd_nxt;
+      rb_wr_r    <= rb_wr_nxt;
+      rb_rd_r    <= rb_rd_nxt;
+      rb_count_r <= rb_count_nxt;
+    end
+  end
+
+  // Queue storage needs no reset, since rb_count_r qualifies every entry.
+  always_ff @(posedge i_clk) begin
+    rb_mem_r <= rb_mem_nxt;
+  end
+
+  // CLOCK REQUEST
+  assign o_clk_req = i_valid || i_rb_valid || rb_waiting || change_r || (pd_nxt != pd_r);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [LANE_W-1:0] lane_after;
+  logic stall;
+
+  assign stall = i_valid && !o_ready;
+  assign lane_after = (lane_r + LANE_W'(1)) & LANE_W'(lane_count - COUNT_W'(1));
+
+  a_input_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |=> i_valid && $stable(i_block));
+  a_push_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fr_valid & ~i_fr_ready) == '0);
+  a_deal_one_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    deal |-> (o_fr_valid == (NUM_LANES'(1) << lane_r)) && active[lane_r]);
+  a_deal_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deal |=> (lane_r == $past(lane_after)));
+  a_deal_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |=> (lane_r == '0));
+  a_new_format :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |=> (fmt_r == $past(new_fmt_r)));
+  a_markers_on_old_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (marker_r & ~active) == '0);
+  a_no_push_powered_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fr_valid & pd_r) == '0);
+  a_active_powered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (active & pd_r) == '0);
+  a_pd_only_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pd_r & ~i_fr_empty) == '0);
+  a_rb_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rb_count_r <= RB_COUNT_W'(READBACK_DEPTH));
+  a_rb_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_rb |-> rb_waiting);
+  a_clock_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_clk_req |-> (fmt_nxt == fmt_r) && (new_fmt_nxt == new_fmt_r) && (change_nxt == change_r)
+      && (marker_nxt == marker_r) && (lane_nxt == lane_r) && (service_nxt == service_r)
+      && (pd_nxt == pd_r) && (rb_wr_nxt == rb_wr_r) && (rb_rd_nxt == rb_rd_r)
+      && (rb_count_nxt == rb_count_r) && (rb_mem_nxt === rb_mem_r));
+`endif
+
+endmodule
