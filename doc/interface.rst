@@ -255,8 +255,12 @@ ITAGL older than the last clear are dropped without a count too. A group
 probes an ITAGL at the earliest in the cycle after its trigger strobe.
 
 Watermark. Before a group reads a column it waits until its end-of-column
-buffer has at least ``EOC_WATERMARK`` free region slots (512 slots in all).
-The wait never applies to the oldest trigger in flight. Regions that reach a
+buffer has at least ``EOC_WATERMARK`` free region slots. The buffer holds 512
+slots, but shows at most 384 free, because it keeps 64 rows back so that the
+end and truncation flags of every trigger in flight always fit. A watermark
+above 384 therefore lets only the oldest trigger's readout start. The wait
+never applies to the oldest trigger in flight. A column never answers a
+request faster than the nominal two cycles. Regions that reach a
 full buffer are dropped, ``EOC_OVERFLOW`` counts each, and the segment is
 flagged truncated.
 

@@ -1,0 +1,1 @@
+dv/unit/eoc_buffer/tb_eoc_buffer.sv

@@ -1,0 +1,566 @@
+// End-of-column buffer of one column group, a FIFO of region rows in ITAG order.
+module sby_eoc_buffer
+  import sby_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_clear,
+    input  itagl_t                       i_alloc_ptr,
+    input  logic                         i_wr_valid,
+    input  sby_eoc_wr_t                  i_wr,
+    output logic        [EOC_FREE_W-1:0] o_free_slots,
+    output logic        [  EOC_VIEW-1:0] o_ent_valid,
+    output sby_entry_t  [  EOC_VIEW-1:0] o_ent,
+    input  logic        [     POP_W-1:0] i_pop,
+    output itagl_t                       o_commit_ptr,
+    output logic                         o_empty,
+    output logic                         o_overflow,
+    output logic                         o_clk_req
+);
+
+  // ROW LAYOUT
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned SPARE_W = 2;
+
+  typedef struct packed {
+    logic [GCOL_W-1:0]   gcol;
+    logic [QROW_W-1:0]   qrow;
+    logic [HITMAP_W-1:0] hitmap;
+    logic [TOTS_W-1:0]   tot;
+  } region_t;
+
+  typedef struct packed {
+    logic [SPARE_W-1:0]  spare;
+    itagl_t              itag;
+    logic                seg_end;
+    region_t [SLOTS-1:0] slot;     // slot 0 fills first
+  } row_t;
+
+  // SIZES
+  localparam int unsigned COMBINE_CNT_W = 2;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_PTR_W = 2;
+  localparam int unsigned QUEUE_CNT_W = 3;
+  localparam int unsigned QUEUE_URGENT = 2;  // writes win the port from here
+  localparam int unsigned QUEUE_RESERVE = 2;  // rows that close an open segment
+  localparam int unsigned PREFETCH_ENTRIES = 6;  // three rows
+  localparam int unsigned PREFETCH_CNT_W = 3;
+  localparam int unsigned SRAM_CNT_W = EOC_ADDR_W + 1;
+  localparam int unsigned USED_W = EOC_ADDR_W + 2;
+  localparam int unsigned PUSH_MAX = 3;
+  localparam int unsigned PUSH_CNT_W = 2;
+
+  // Every ITAG in flight may still need one flag-only row, so rows holding
+  // regions stop 64 rows short of the SRAM size.
+  localparam int unsigned REGION_ROWS = EOC_ROWS - MAX_IN_FLIGHT;
+
+  // STATE
+  logic [COMBINE_CNT_W-1:0] combine_count_r;
+  logic [COMBINE_CNT_W-1:0] combine_count_nxt;
+  region_t [SLOTS-1:0] combine_slot_r;
+  region_t [SLOTS-1:0] combine_slot_nxt;
+  logic seg_lost_r;
+  logic seg_lost_nxt;
+
+  row_t [QUEUE_DEPTH-1:0] queue_row_r;
+  row_t [QUEUE_DEPTH-1:0] queue_row_nxt;
+  logic [QUEUE_PTR_W-1:0] queue_head_r;
+  logic [QUEUE_PTR_W-1:0] queue_head_nxt;
+  logic [QUEUE_PTR_W-1:0] queue_tail_r;
+  logic [QUEUE_PTR_W-1:0] queue_tail_nxt;
+  logic [QUEUE_CNT_W-1:0] queue_count_r;
+  logic [QUEUE_CNT_W-1:0] queue_count_nxt;
+
+  logic [EOC_ADDR_W-1:0] wr_addr_r;
+  logic [EOC_ADDR_W-1:0] wr_addr_nxt;
+  logic [EOC_ADDR_W-1:0] rd_addr_r;
+  logic [EOC_ADDR_W-1:0] rd_addr_nxt;
+  logic [SRAM_CNT_W-1:0] sram_count_r;
+  logic [SRAM_CNT_W-1:0] sram_count_nxt;
+
+  logic rd_pending_r;  // macro output is valid in this cycle
+  logic rd_pending_nxt;
+  logic rd_row_valid_r;
+  logic rd_row_valid_nxt;
+  row_t rd_row_r;
+  row_t rd_row_nxt;
+
+  sby_entry_t [PREFETCH_ENTRIES-1:0] prefetch_ent_r;
+  sby_entry_t [PREFETCH_ENTRIES-1:0] prefetch_ent_nxt;
+  logic [PREFETCH_CNT_W-1:0] prefetch_count_r;
+  logic [PREFETCH_CNT_W-1:0] prefetch_count_nxt;
+
+  itagl_t commit_r;
+  itagl_t commit_nxt;
+  logic overflow_r;
+  logic overflow_nxt;
+
+  // HELPERS
+  function automatic logic [PREFETCH_CNT_W-1:0] row_entries(
+      input logic [HITMAP_W-1:0] second_hitmap);
+    if (second_hitmap != '0) begin
+      row_entries = PREFETCH_CNT_W'(2);
+    end else begin
+      row_entries = PREFETCH_CNT_W'(1);
+    end
+  endfunction
+
+  function automatic sby_entry_t slot_entry(input itagl_t itag, input region_t region,
+                                            input logic seg_end);
+    slot_entry.itag = itag;
+    slot_entry.flag_only = 1'b0;
+    slot_entry.gcol = region.gcol;
+    slot_entry.qrow = region.qrow;
+    slot_entry.hitmap = region.hitmap;
+    slot_entry.tot = region.tot;
+    slot_entry.seg_end = seg_end;
+  endfunction
+
+  // WRITE SIDE
+  logic write;
+  region_t wr_region;
+  logic [USED_W-1:0] rows_used;
+  logic need_row;
+  logic space_ok;
+  logic queue_urgent;
+  logic trunc_in;
+  logic [QUEUE_CNT_W:0] queue_need;
+  logic queue_ok;
+  logic accept;
+  logic drop;
+  logic trunc;
+
+  assign write = i_wr_valid && !i_clear;
+  assign wr_region.gcol = i_wr.gcol;
+  assign wr_region.qrow = i_wr.qrow;
+  assign wr_region.hitmap = i_wr.hitmap;
+  assign wr_region.tot = i_wr.tot;
+
+  assign rows_used = USED_W'(sram_count_r) + USED_W'(queue_count_r) +
+      USED_W'(combine_count_r != '0);
+  assign need_row = combine_count_r != COMBINE_CNT_W'(1);
+  assign space_ok = !need_row || (rows_used < USED_W'(REGION_ROWS));
+  assign queue_urgent = queue_count_r >= QUEUE_CNT_W'(QUEUE_URGENT);
+  assign trunc_in = seg_lost_r || i_wr.seg_trunc;
+
+  // Rows a region would push now, plus the room an open segment must keep
+  // for its closing rows. An urgent queue is sure to lose a row this cycle.
+  always_comb begin
+    if (i_wr.seg_end) begin
+      queue_need = (combine_count_r == COMBINE_CNT_W'(2)) ? (QUEUE_CNT_W + 1)'(2) :
+          (QUEUE_CNT_W + 1)'(1);
+      queue_need = queue_need + (QUEUE_CNT_W + 1)'(trunc_in);
+    end else begin
+      queue_need = (QUEUE_CNT_W + 1)'(QUEUE_RESERVE) +
+          (QUEUE_CNT_W + 1)'(combine_count_r == COMBINE_CNT_W'(2));
+    end
+    queue_ok = ((QUEUE_CNT_W + 1)'(queue_count_r) - (QUEUE_CNT_W + 1)'(queue_urgent) + queue_need)
+        <= (QUEUE_CNT_W + 1)'(QUEUE_DEPTH);
+  end
+
+  assign accept = write && i_wr.has_region && space_ok && queue_ok;
+  assign drop   = write && i_wr.has_region && !accept;
+  assign trunc  = trunc_in || drop;
+
+  // ROWS TO PUSH
+  region_t [PUSH_MAX-1:0] region_list;
+  logic [1:0] region_count;
+  row_t row_first;
+  row_t row_second;
+  row_t row_flag;
+  row_t [PUSH_MAX-1:0] push_row;
+  logic [PUSH_CNT_W-1:0] push_count;
+
+  always_comb begin
+    for (int k = 0; k < PUSH_MAX; k++) begin
+      if (k < int'(combine_count_r)) begin
+        region_list[k] = combine_slot_r[k];
+      end else if (k == int'(combine_count_r)) begin
+        region_list[k] = wr_region;
+      end else begin
+        region_list[k] = '0;
+      end
+    end
+    region_count = combine_count_r + 2'(accept);
+
+    row_first = '0;
+    row_first.itag = i_wr.itag;
+    row_first.slot[0] = region_list[0];
+    row_first.slot[1] = (region_count >= 2'd2) ? region_list[1] : '0;
+    row_first.seg_end = i_wr.seg_end && (region_count <= 2'd2) && !trunc;
+
+    row_second = '0;
+    row_second.itag = i_wr.itag;
+    row_second.slot[0] = region_list[2];
+    row_second.seg_end = !trunc;
+
+    row_flag = '0;
+    row_flag.itag = i_wr.itag;
+    row_flag.seg_end = 1'b1;
+
+    push_row = '0;
+    push_count = '0;
+    if (write && i_wr.seg_end) begin
+      push_row[0] = (region_count != '0) ? row_first : row_flag;
+      push_row[1] = (region_count == 2'd3) ? row_second : row_flag;
+      push_row[2] = row_flag;
+      push_count = PUSH_CNT_W'(region_count != '0) + PUSH_CNT_W'(region_count == 2'd3) +
+          PUSH_CNT_W'(trunc);
+    end else if (accept && combine_count_r == COMBINE_CNT_W'(2)) begin
+      push_row[0] = row_first;
+      push_count  = PUSH_CNT_W'(1);
+    end
+  end
+
+  // COMBINING REGISTER
+  // A full pair stays here until the next region or the end arrives, so a
+  // region-less end can still mark the last region of its segment.
+  always_comb begin
+    combine_count_nxt = combine_count_r;
+    combine_slot_nxt = combine_slot_r;
+    seg_lost_nxt = seg_lost_r;
+    if (i_clear) begin
+      combine_count_nxt = '0;
+      seg_lost_nxt = 1'b0;
+    end else if (write && i_wr.seg_end) begin
+      combine_count_nxt = '0;
+      seg_lost_nxt = 1'b0;
+    end else if (write) begin
+      seg_lost_nxt = trunc;
+      if (accept && combine_count_r == COMBINE_CNT_W'(2)) begin
+        combine_slot_nxt[0] = wr_region;
+        combine_count_nxt   = COMBINE_CNT_W'(1);
+      end else if (accept) begin
+        combine_slot_nxt[combine_count_r[0]] = wr_region;
+        combine_count_nxt = combine_count_r + COMBINE_CNT_W'(1);
+      end
+    end
+  end
+
+  // PORT ARBITER
+  logic [PREFETCH_CNT_W-1:0] prefetch_rem;
+  logic [PREFETCH_CNT_W+1:0] rd_credit_need;
+  logic sram_empty;
+  logic rd_pipe_empty;
+  row_t queue_head_row;
+  logic bypass;
+  logic rd_want;
+  logic wr_sel;
+  logic rd_sel;
+  logic queue_pop;
+
+  assign prefetch_rem = prefetch_count_r - PREFETCH_CNT_W'(i_pop);
+  assign rd_credit_need = (PREFETCH_CNT_W + 2)'(prefetch_rem) +
+      (PREFETCH_CNT_W + 2)'({rd_pending_r, 1'b0}) + (PREFETCH_CNT_W + 2)'({rd_row_valid_r, 1'b0}) +
+      (PREFETCH_CNT_W + 2)'(2);
+  assign sram_empty = sram_count_r == '0;
+  assign rd_pipe_empty = !rd_pending_r && !rd_row_valid_r;
+  assign queue_head_row = queue_row_r[queue_head_r];
+
+  // A row goes straight to the prefetch while nothing is stored ahead of it.
+  // With the SRAM empty and the prefetch full it waits in the queue until the
+  // queue is urgent, which saves a write and a read.
+  assign bypass = !i_clear && (queue_count_r != '0) && sram_empty && rd_pipe_empty &&
+      ((PREFETCH_CNT_W + 1)'(prefetch_rem) + (PREFETCH_CNT_W + 1)'(row_entries(
+      queue_head_row.slot[1].hitmap
+  )) <= (PREFETCH_CNT_W + 1)'(PREFETCH_ENTRIES));
+  assign rd_want = !sram_empty && (rd_credit_need <= (PREFETCH_CNT_W + 2)'(PREFETCH_ENTRIES));
+  assign wr_sel = !i_clear && (queue_count_r != '0) && !bypass &&
+      (queue_urgent || (!rd_want && !sram_empty));
+  assign rd_sel = !i_clear && rd_want && !wr_sel;
+  assign queue_pop = bypass || wr_sel;
+
+  // WRITE QUEUE
+  always_comb begin
+    queue_row_nxt = queue_row_r;
+    for (int i = 0; i < PUSH_MAX; i++) begin
+      if (i < int'(push_count)) begin
+        queue_row_nxt[queue_tail_r+QUEUE_PTR_W'(i)] = push_row[i];
+      end
+    end
+    if (i_clear) begin
+      queue_head_nxt  = '0;
+      queue_tail_nxt  = '0;
+      queue_count_nxt = '0;
+    end else begin
+      queue_head_nxt  = queue_head_r + QUEUE_PTR_W'(queue_pop);
+      queue_tail_nxt  = queue_tail_r + QUEUE_PTR_W'(push_count);
+      queue_count_nxt = queue_count_r + QUEUE_CNT_W'(push_count) - QUEUE_CNT_W'(queue_pop);
+    end
+  end
+
+  // SRAM
+  logic sram_cs;
+  row_t sram_rdata;
+
+  assign sram_cs = wr_sel || rd_sel;
+
+  sby_sram_1p u_sram (
+      .i_clk  (i_clk),
+      .i_cs   (sram_cs),
+      .i_we   (wr_sel),
+      .i_addr (wr_sel ? wr_addr_r : rd_addr_r),
+      .i_wdata(queue_head_row),
+      .o_rdata(sram_rdata)
+  );
+
+  always_comb begin
+    wr_addr_nxt = wr_addr_r + EOC_ADDR_W'(wr_sel);
+    rd_addr_nxt = rd_addr_r + EOC_ADDR_W'(rd_sel);
+    sram_count_nxt = sram_count_r + SRAM_CNT_W'(wr_sel) - SRAM_CNT_W'(rd_sel);
+    if (i_clear) begin
+      wr_addr_nxt = '0;
+      rd_addr_nxt = '0;
+      sram_count_nxt = '0;
+    end
+  end
+
+  // READ PIPELINE
+  // The macro output settles about 5.3 ns after the edge, so it is registered
+  // before the realignment muxes.
+  assign rd_pending_nxt = rd_sel;
+  assign rd_row_valid_nxt = rd_pending_r && !i_clear;
+  assign rd_row_nxt = rd_pending_r ? sram_rdata : rd_row_r;
+
+  // PREFETCH
+  logic append;
+  row_t append_row;
+  logic [PREFETCH_CNT_W-1:0] append_count;
+  sby_entry_t append_first;
+  sby_entry_t append_second;
+
+  assign append = !i_clear && (rd_row_valid_r || bypass);
+  assign append_row = rd_row_valid_r ? rd_row_r : queue_head_row;
+  assign append_count = row_entries(append_row.slot[1].hitmap);
+
+  always_comb begin
+    if (append_row.slot[0].hitmap == '0) begin
+      append_first = '0;
+      append_first.itag = append_row.itag;
+      append_first.flag_only = 1'b1;
+      append_first.seg_end = 1'b1;
+    end else begin
+      append_first = slot_entry(append_row.itag, append_row.slot[0],
+                                append_row.seg_end && (append_count == 3'd1));
+    end
+    append_second = slot_entry(append_row.itag, append_row.slot[1], append_row.seg_end);
+  end
+
+  // Entries stay packed from slot 0, so the view is the first four slots and
+  // a half row never leaves a hole.
+  always_comb begin
+    for (int k = 0; k < PREFETCH_ENTRIES; k++) begin
+      if (k + int'(i_pop) < PREFETCH_ENTRIES) begin
+        prefetch_ent_nxt[k] = prefetch_ent_r[k+int'(i_pop)];
+      end else begin
+        prefetch_ent_nxt[k] = prefetch_ent_r[k];
+      end
+      if (append && k == int'(prefetch_rem)) begin
+        prefetch_ent_nxt[k] = append_first;
+      end
+      if (append && append_count == 3'd2 && k == int'(prefetch_rem) + 1) begin
+        prefetch_ent_nxt[k] = append_second;
+      end
+    end
+    if (i_clear) begin
+      prefetch_count_nxt = '0;
+    end else if (append) begin
+      prefetch_count_nxt = prefetch_rem + append_count;
+    end else begin
+      prefetch_count_nxt = prefetch_rem;
+    end
+  end
+
+  // COMMIT AND OVERFLOW
+  always_comb begin
+    if (i_clear) begin
+      commit_nxt = i_alloc_ptr;
+    end else if (write && i_wr.seg_end) begin
+      commit_nxt = commit_r + itagl_t'(1);
+    end else begin
+      commit_nxt = commit_r;
+    end
+  end
+
+  assign overflow_nxt = drop;
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      combine_count_r <= '0;
+      seg_lost_r <= 1'b0;
+      queue_head_r <= '0;
+      queue_tail_r <= '0;
+      queue_count_r <= '0;
+      wr_addr_r <= '0;
+      rd_addr_r <= '0;
+      sram_count_r <= '0;
+      rd_pending_r <= 1'b0;
+      rd_row_valid_r <= 1'b0;
+      prefetch_count_r <= '0;
+      commit_r <= '0;
+      overflow_r <= 1'b0;
+    end else begin
+      combine_count_r <= combine_count_nxt;
+      seg_lost_r <= seg_lost_nxt;
+      queue_head_r <= queue_head_nxt;
+      queue_tail_r <= queue_tail_nxt;
+      queue_count_r <= queue_count_nxt;
+      wr_addr_r <= wr_addr_nxt;
+      rd_addr_r <= rd_addr_nxt;
+      sram_count_r <= sram_count_nxt;
+      rd_pending_r <= rd_pending_nxt;
+      rd_row_valid_r <= rd_row_valid_nxt;
+      prefetch_count_r <= prefetch_count_nxt;
+      commit_r <= commit_nxt;
+      overflow_r <= overflow_nxt;
+    end
+  end
+
+  // Data registers need no reset, every one is qualified by a count or valid.
+  always_ff @(posedge i_clk) begin
+    combine_slot_r <= combine_slot_nxt;
+    queue_row_r <= queue_row_nxt;
+    rd_row_r <= rd_row_nxt;
+    prefetch_ent_r <= prefetch_ent_nxt;
+  end
+
+  // OUTPUTS
+  logic [USED_W-1:0] free_rows;
+
+  assign free_rows = (rows_used >= USED_W'(REGION_ROWS)) ? '0 : USED_W'(REGION_ROWS) - rows_used;
+  assign o_free_slots = EOC_FREE_W'({free_rows, 1'b0}) +
+      EOC_FREE_W'(combine_count_r == COMBINE_CNT_W'(1));
+
+  always_comb begin
+    for (int k = 0; k < EOC_VIEW; k++) begin
+      o_ent_valid[k] = k < int'(prefetch_count_r);
+      o_ent[k] = prefetch_ent_r[k];
+    end
+  end
+
+  assign o_commit_ptr = commit_r;
+  assign o_empty = (combine_count_r == '0) && (queue_count_r == '0) && sram_empty &&
+      rd_pipe_empty && (prefetch_count_r == '0);
+  assign o_overflow = overflow_r;
+
+  // Every flop above changes only on a write, a pop, a clear, a queue pop, a
+  // read in flight or a falling overflow strobe.
+  assign o_clk_req = i_wr_valid || i_clear || (i_pop != '0) || queue_pop || rd_sel ||
+      rd_pending_r || rd_row_valid_r || overflow_r;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  property p_queue_no_overflow;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (4'(queue_count_r) + 4'(push_count) - 4'(queue_pop)) <= 4'(QUEUE_DEPTH);
+  endproperty
+  a_queue_no_overflow :
+  assert property (p_queue_no_overflow);
+
+  property p_queue_no_underflow;
+    @(posedge i_clk) disable iff (!i_rst_n) queue_pop |-> queue_count_r != '0;
+  endproperty
+  a_queue_no_underflow :
+  assert property (p_queue_no_underflow);
+
+  property p_sram_no_overflow;
+    @(posedge i_clk) disable iff (!i_rst_n) wr_sel |-> sram_count_r < SRAM_CNT_W'(EOC_ROWS);
+  endproperty
+  a_sram_no_overflow :
+  assert property (p_sram_no_overflow);
+
+  property p_sram_no_underflow;
+    @(posedge i_clk) disable iff (!i_rst_n) rd_sel |-> !sram_empty;
+  endproperty
+  a_sram_no_underflow :
+  assert property (p_sram_no_underflow);
+
+  property p_prefetch_no_overflow;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    append |-> (4'(prefetch_rem) + 4'(append_count)) <= 4'(PREFETCH_ENTRIES);
+  endproperty
+  a_prefetch_no_overflow :
+  assert property (p_prefetch_no_overflow);
+
+  property p_pop_within_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) PREFETCH_CNT_W'(i_pop) <= prefetch_count_r;
+  endproperty
+  a_pop_within_valid :
+  assert property (p_pop_within_valid);
+
+  property p_pop_range;
+    @(posedge i_clk) disable iff (!i_rst_n) i_pop <= POP_W'(EOC_VIEW);
+  endproperty
+  a_pop_range :
+  assert property (p_pop_range);
+
+  property p_write_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n) write |-> i_wr.itag == commit_r;
+  endproperty
+  a_write_in_order :
+  assert property (p_write_in_order);
+
+  property p_commit_forward;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> (o_commit_ptr - $past(
+        o_commit_ptr
+    )) <= itagl_t'(1);
+  endproperty
+  a_commit_forward :
+  assert property (p_commit_forward);
+
+  property p_spare_zero;
+    @(posedge i_clk) disable iff (!i_rst_n) append |-> append_row.spare == '0;
+  endproperty
+  a_spare_zero :
+  assert property (p_spare_zero);
+
+  property p_slot_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    append |-> (append_row.slot[1].hitmap == '0) || (append_row.slot[0].hitmap != '0);
+  endproperty
+  a_slot_order :
+  assert property (p_slot_order);
+
+  for (genvar k = 0; k + 1 < EOC_VIEW; k++) begin : g_view_order
+    property p_view_order;
+      @(posedge i_clk) disable iff (!i_rst_n) o_ent_valid[k+1] |-> o_ent_valid[k] && !itag_older(
+          o_ent[k+1].itag, o_ent[k].itag
+      );
+    endproperty
+    a_view_order :
+    assert property (p_view_order);
+  end
+
+  property p_head_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_ent_valid[0] && !i_clear) |=> !o_ent_valid[0] || !itag_older(
+        o_ent[0].itag, $past(o_ent[0].itag)
+    );
+  endproperty
+  a_head_order :
+  assert property (p_head_order);
+
+  property p_cs_only_with_access;
+    @(posedge i_clk) disable iff (!i_rst_n) sram_cs |-> (wr_sel ^ rd_sel);
+  endproperty
+  a_cs_only_with_access :
+  assert property (p_cs_only_with_access);
+
+  property p_clock_request;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !o_clk_req |-> (combine_count_nxt == combine_count_r) && (combine_slot_nxt == combine_slot_r) &&
+        (seg_lost_nxt == seg_lost_r) && (queue_row_nxt == queue_row_r) &&
+        (queue_head_nxt == queue_head_r) && (queue_tail_nxt == queue_tail_r) &&
+        (queue_count_nxt == queue_count_r) && (wr_addr_nxt == wr_addr_r) &&
+        (rd_addr_nxt == rd_addr_r) && (sram_count_nxt == sram_count_r) &&
+        (rd_pending_nxt == rd_pending_r) && (rd_row_valid_nxt == rd_row_valid_r) &&
+        (rd_row_nxt == rd_row_r) && (prefetch_ent_nxt == prefetch_ent_r) &&
+        (prefetch_count_nxt == prefetch_count_r) && (commit_nxt == commit_r) &&
+        (overflow_nxt == overflow_r) && !sram_cs;
+  endproperty
+  a_clock_request :
+  assert property (p_clock_request);
+`endif
+
+endmodule
