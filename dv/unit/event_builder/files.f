@@ -1,0 +1,1 @@
+dv/unit/event_builder/tb_event_builder.sv
