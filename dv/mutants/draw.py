@@ -33,12 +33,14 @@ OPERATORS = [
     ("~", ""),
 ]
 
-CONTROL = re.compile(r"\b(if|case|state|valid|ready|ptr|cnt|count|full|empty|last|end|pop|req|en)\b|_(valid|ready|ptr|cnt|full|empty|last|end|pop|req|en)", re.I)
+CONTROL = re.compile(r"\b(if|case)\b|\?|(valid|ready|ptr|cnt|count|state|sel|full|empty|done|last|end|pop|push|req|take|ok|clear|abort)\w*\s*(<=|=)", re.I)
 
 
 def candidate(line):
     code = line.split("//")[0]
     stripped = code.strip()
+    if re.search(r"\bassert\b|\bproperty\b|\|->|\|=>|disable iff|\bfor\s*\(", code):
+        return None
     if not stripped or stripped.startswith(("module", "import", "localparam", "parameter", "input", "output", "logic", "typedef", "`", "assert", "cover", "assume")):
         return None
     if re.match(r"^(end|begin|else|default|endcase|endmodule|always|generate|endgenerate|property|endproperty)\b", stripped):
@@ -58,7 +60,15 @@ def main():
     pool = []
     for path, test in pairs:
         with open(path) as f:
+            in_checks = False
             for number, line in enumerate(f, 1):
+                # assertion sections are checks, not design
+                if line.strip().startswith("`ifndef SYNTHESIS"):
+                    in_checks = True
+                if in_checks:
+                    if line.strip().startswith("`endif"):
+                        in_checks = False
+                    continue
                 found = candidate(line)
                 if found:
                     kind = "control" if CONTROL.search(line) else "data"

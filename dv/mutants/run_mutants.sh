@@ -15,6 +15,14 @@ run_one() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
   local dir=${root}/${id}
   local unit=${test#unit_}
+  local top=tb_${unit}
+  local files="dv/unit/${unit}/files.f"
+  local args=""
+  if [[ ${test} == top_* ]]; then
+    top=tb_top
+    files=dv/tb/files.f
+    args="+TEST=${test#top_}"
+  fi
   rm -rf "${dir}"
   mkdir -p "${dir}"
   cp -r rtl dv "${dir}/"
@@ -34,14 +42,14 @@ open(path, "w").write("\n".join(lines))
 PY
   if ! (cd "${dir}" && verilator --binary --assert --timing -j 2 -Wno-fatal --x-assign unique \
     --x-initial unique -CFLAGS "-O1 -I${PWD}/dv/model" -Mdir obj -f rtl/sby_sim.f \
-    -f "dv/unit/${unit}/files.f" --top-module "tb_${unit}") >"${dir}/build.log" 2>&1; then
+    -f "${files}" --top-module "${top}") >"${dir}/build.log" 2>&1; then
     echo "BUILD-ERROR ${id}"
     return
   fi
   local status=SURVIVED
   for seed in 1 2; do
-    timeout 600 "${dir}/obj/Vtb_${unit}" +verilator+rand+reset+2 "+verilator+seed+${seed}" \
-      "+SEED=${seed}" >"${dir}/run_${seed}.log" 2>&1
+    timeout 600 "${dir}/obj/V${top}" +verilator+rand+reset+2 "+verilator+seed+${seed}" \
+      "+SEED=${seed}" ${args} >"${dir}/run_${seed}.log" 2>&1
     local rc=$?
     if [[ ${rc} -ne 0 ]] || grep -q "^TEST .* FAIL" "${dir}/run_${seed}.log"; then
       status=KILLED
@@ -53,7 +61,7 @@ PY
 
 while IFS=$'\t' read -r id file line test kind old new; do
   [[ -z "${id}" || "${id}" == \#* ]] && continue
-  if ! grep -qx "${test#unit_}" <<<"${units}"; then
+  if ! grep -qx "${test}" <<<"${units}"; then
     echo "SKIP ${id}: ${test} is not yet an active mutant test" | tee -a "${root}/results.txt"
     continue
   fi
