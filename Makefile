@@ -11,7 +11,7 @@ SIM_FLAGS := --binary --assert --timing -j 0 -Wno-fatal --x-assign unique --x-in
 	-CFLAGS "-O2 -I$(CURDIR)/dv/model" -O2
 UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler
 
-.PHONY: all lint elab test test-model test-units test-top mutants clean
+.PHONY: all lint elab test test-model builds build-top test-list mutants formal synth flop-counts clean
 
 all: lint elab test
 
@@ -28,7 +28,10 @@ elab:
 	@echo "elab: no unintended latch, loop, undriven or multiply driven net"
 
 # TESTS
-test: test-model test-units test-top
+# The testbenches build in parallel, then every test of the list runs.
+test: test-model
+	@$(MAKE) --no-print-directory -j5 builds
+	@$(MAKE) --no-print-directory test-list
 	@./dv/run_tests.sh $(BUILD)/tests.list dv/tests/known_failures.txt
 
 $(BUILD)/model/test_model: dv/model/test_model.c dv/model/sby_model.c dv/model/sby_model.h
@@ -36,22 +39,32 @@ $(BUILD)/model/test_model: dv/model/test_model.c dv/model/sby_model.c dv/model/s
 	gcc -O2 -std=c11 -Wall -Wextra -Werror -o $@ dv/model/test_model.c dv/model/sby_model.c
 
 test-model: $(BUILD)/model/test_model
+
+define unit_build
+build-unit-$(1):
+	@mkdir -p $(BUILD)/unit/$(1)
+	@echo "building tb_$(1)"
+	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/unit/$(1) -f $(SIM_F) -f dv/unit/$(1)/files.f \
+	  --top-module tb_$(1) >$(BUILD)/unit_$(1).build.log 2>&1 \
+	  || { echo "build of tb_$(1) failed, see $(BUILD)/unit_$(1).build.log"; tail -20 $(BUILD)/unit_$(1).build.log; exit 1; }
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_build,$(u))))
+
+build-top:
+	@mkdir -p $(BUILD)/top
+	@echo "building tb_top"
+	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -f $(SIM_F) -f dv/tb/files.f --top-module tb_top \
+	  >$(BUILD)/top.build.log 2>&1 \
+	  || { echo "build of tb_top failed, see $(BUILD)/top.build.log"; tail -20 $(BUILD)/top.build.log; exit 1; }
+
+builds: $(addprefix build-unit-,$(UNITS)) build-top
+
+test-list:
 	@mkdir -p $(BUILD)
 	@echo "model $(BUILD)/model/test_model && echo 'TEST model PASS'" > $(BUILD)/tests.list
-
-test-units: test-model
-	@for u in $(UNITS); do \
-	  $(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/unit/$$u -f $(SIM_F) -f dv/unit/$$u/files.f \
-	    --top-module tb_$$u >$(BUILD)/unit_$$u.build.log 2>&1 \
-	    || { echo "build of unit testbench $$u failed, see $(BUILD)/unit_$$u.build.log"; exit 1; }; \
-	  for s in 1 2 3; do \
-	    echo "unit_$${u}_s$$s $(BUILD)/unit/$$u/Vtb_$$u +verilator+rand+reset+2 +verilator+seed+$$s +SEED=$$s" >> $(BUILD)/tests.list; \
-	  done; \
-	done
-
-test-top: test-units
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -f $(SIM_F) -f dv/tb/files.f --top-module tb_top \
-	  >$(BUILD)/top.build.log 2>&1 || { echo "build of tb_top failed, see $(BUILD)/top.build.log"; tail -20 $(BUILD)/top.build.log; exit 1; }
+	@for u in $(UNITS); do for s in 1 2 3; do \
+	  echo "unit_$${u}_s$$s $(BUILD)/unit/$$u/Vtb_$$u +verilator+rand+reset+2 +verilator+seed+$$s +SEED=$$s" >> $(BUILD)/tests.list; \
+	done; done
 	@while read -r name seed args; do \
 	  [[ -z "$$name" || "$$name" == \#* ]] && continue; \
 	  echo "top_$${name}_s$$seed $(BUILD)/top/Vtb_top +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $$args" >> $(BUILD)/tests.list; \
@@ -60,6 +73,17 @@ test-top: test-units
 # MUTANTS
 mutants:
 	./dv/mutants/run_mutants.sh
+
+# SYNTHESIS AND FLOP ACCOUNTING (outside the per-landing CI)
+synth:
+	./syn/synth.sh
+
+flop-counts:
+	python3 syn/flop_counts.py
+
+# FORMAL
+formal:
+	bash dv/formal/run_formal.sh
 
 clean:
 	rm -rf $(BUILD)
