@@ -6,9 +6,9 @@ BUILD := build
 RTL_F := rtl/sby_rtl.f
 SIM_F := rtl/sby_sim.f
 VERILATOR := verilator
-VL_INC := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include
+# Compiled at -O0: the builds dominate the run time, the runs are short.
 SIM_FLAGS := --binary --assert --timing -j 0 -Wno-fatal --x-assign unique --x-initial unique \
-	-CFLAGS "-O2 -I$(CURDIR)/dv/model" -O2
+	-CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler
 
 .PHONY: all lint elab test test-model builds build-top test-list mutants formal synth flop-counts clean

@@ -41,7 +41,8 @@ lines[number - 1] = old[: len(old) - len(old.lstrip())] + new
 open(path, "w").write("\n".join(lines))
 PY
   if ! (cd "${dir}" && verilator --binary --assert --timing -j 2 -Wno-fatal --x-assign unique \
-    --x-initial unique -CFLAGS "-O1 -I${PWD}/dv/model" -Mdir obj -f rtl/sby_sim.f \
+    --x-initial unique -CFLAGS "-O0 -I${PWD}/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    -Mdir obj -f rtl/sby_sim.f \
     -f "${files}" --top-module "${top}") >"${dir}/build.log" 2>&1; then
     echo "BUILD-ERROR ${id}"
     return

@@ -1,0 +1,9 @@
++incdir+dv/tb
+dv/tb/sby_tb_pkg.sv
+dv/tb/sby_tb_cmd_driver.sv
+dv/tb/sby_tb_matrix.sv
+dv/tb/sby_tb_serializer.sv
+dv/tb/sby_tb_tests.sv
+dv/tb/tb_top.sv
+dv/model/sby_model.c
+dv/model/sby_dpi.c

@@ -1,0 +1,85 @@
+`timescale 1ns / 1ps
+// Command port driver with its own model of the decoder rules.
+module sby_tb_cmd_driver (
+    input  logic       i_clk,
+    input  logic       i_smp,
+    output logic [7:0] o_cmd,
+    output logic       o_rst_n
+);
+  import sby_tb_pkg::*;
+
+  int  needed;
+  byte header;
+  int  nibbles[$];
+  int  value;
+
+  initial begin
+    o_cmd   = SYM_IDLE;
+    o_rst_n = 1'b0;
+  end
+
+  // DRIVE, AWAY FROM THE ACTIVE EDGE
+  always @(negedge i_clk) begin
+    byte next_symbol;
+    bit  next_rst_n;
+    next_symbol = SYM_IDLE;
+    next_rst_n  = o_rst_n;
+    if (cmd_symbols.size() > 0) begin
+      next_symbol = cmd_symbols.pop_front();
+      next_rst_n  = cmd_rst_n.pop_front();
+    end
+    // The first cycle after a reset opens a new epoch of checks
+    if (next_rst_n && !o_rst_n) tb_epoch_end(1'b0);
+    o_cmd   <= next_symbol;
+    o_rst_n <= next_rst_n;
+  end
+
+  // DECODER MODEL, ONE SYMBOL PER CYCLE
+  function automatic void command_error(byte symbol);
+    cmd_errors++;
+    needed = 0;
+    cmd_locked = (symbol == SYM_SYNC);
+  endfunction
+
+  function automatic void command_done();
+    value = 0;
+    foreach (nibbles[i]) value = (value << 4) | nibbles[i];
+    case (header)
+      SYM_TRIG: sb.on_trigger_cmd(value & 'hFF, cycle, 1'b1);
+      SYM_RD:   void'(sb.on_read_cmd(value & 'hFF));
+      SYM_WR:   sb.on_write_cmd((value >> 16) & 'hFF, value & 'hFFFF);
+      default:  ;
+    endcase
+  endfunction
+
+  always @(posedge i_smp) begin
+    if (!o_rst_n) begin
+      cmd_locked = 0;
+      needed = 0;
+    end else if (!cmd_locked) begin
+      if (o_cmd == SYM_SYNC) cmd_locked = 1;
+    end else if (needed == 0) begin
+      case (o_cmd)
+        SYM_IDLE, SYM_SYNC, SYM_CLR: ;
+        SYM_TRIG, SYM_RD: begin
+          header = o_cmd;
+          needed = 2;
+          nibbles.delete();
+        end
+        SYM_WR: begin
+          header = o_cmd;
+          needed = 6;
+          nibbles.delete();
+        end
+        default: command_error(o_cmd);
+      endcase
+    end else if (o_cmd[7:4] == 4'h4) begin
+      nibbles.push_back(int'(o_cmd[3:0]));
+      needed--;
+      if (needed == 0) command_done();
+    end else begin
+      command_error(o_cmd);
+    end
+    if (o_cmd != SYM_IDLE || !o_rst_n) last_activity = cycle;
+  end
+endmodule

@@ -1,0 +1,16 @@
+class sby_tb_drain;
+  int itagl;
+  sby_tb_trigger use_of;
+  sby_tb_region_t regions[$];
+  longint next_due;
+  longint last_activity;
+  int beats_sent;
+  int stall_after_first;
+
+  function new(int itagl, sby_tb_trigger use_of, longint read_cycle, longint first_due);
+    this.itagl = itagl;
+    this.use_of = use_of;
+    this.last_activity = read_cycle;
+    this.next_due = first_due;
+  endfunction
+endclass

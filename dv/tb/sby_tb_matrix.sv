@@ -1,0 +1,295 @@
+`timescale 1ns / 1ps
+// Pixel matrix model: marks the hits of each trigger and answers the 48 column buses.
+module sby_tb_matrix (
+    input  logic              i_clk,
+    input  logic              i_smp,
+    input  logic              i_mat_trig,
+    input  logic [ 6:0]       i_mat_trig_itag,
+    input  logic              i_mat_clear,
+    input  logic [ 7:0]       i_col_probe,
+    input  logic [ 7:0][ 6:0] i_col_probe_itag,
+    input  logic [47:0]       i_col_read,
+    input  logic [ 7:0][ 6:0] i_col_read_itag,
+    input  logic [47:0]       i_col_abort,
+    input  logic [ 7:0][ 6:0] i_col_abort_itag,
+    output logic [47:0]       o_col_stat_valid,
+    output logic [47:0]       o_col_stat_hits,
+    output logic [47:0][ 6:0] o_col_stat_itag,
+    output logic [47:0]       o_col_beat_valid,
+    output logic [47:0][ 6:0] o_col_beat_itag,
+    output logic [47:0][ 7:0] o_col_beat_qrow,
+    output logic [47:0][15:0] o_col_beat_hitmap,
+    output logic [47:0][63:0] o_col_beat_tot,
+    output logic [47:0]       o_col_beat_last
+);
+  import sby_tb_pkg::*;
+
+  // MARKS AND PENDING ANSWERS
+  sby_tb_region_t marks[NUM_ITAGL*NUM_CCOL][$];
+  int status_itagl[NUM_CCOL][$];
+  bit status_hits[NUM_CCOL][$];
+  longint status_request[NUM_CCOL][$];
+  longint status_due[NUM_CCOL][$];
+  sby_tb_trigger status_use[NUM_CCOL][$];
+  longint hold_until[NUM_CCOL];
+  longint last_status_due[NUM_CCOL];
+  bit emitted_status[NUM_CCOL];
+  bit answered_hits[NUM_CCOL][NUM_ITAGL];
+  sby_tb_drain drains[NUM_CCOL][$];
+  sby_tb_trigger use_of[NUM_ITAGL];
+
+  initial begin
+    o_col_stat_valid = '0;
+    o_col_stat_hits = '0;
+    o_col_stat_itag = '0;
+    o_col_beat_valid = '0;
+    o_col_beat_itag = '0;
+    o_col_beat_qrow = '0;
+    o_col_beat_hitmap = '0;
+    o_col_beat_tot = '0;
+    o_col_beat_last = '0;
+    foreach (hold_until[c]) hold_until[c] = 0;
+    foreach (last_status_due[c]) last_status_due[c] = 0;
+  end
+
+  function automatic int extra_latency();
+    return (col_extra_latency > 0) ? timing_rng.below(col_extra_latency + 1) : 0;
+  endfunction
+
+  function automatic void drop_status(int column, int index);
+    status_itagl[column].delete(index);
+    status_hits[column].delete(index);
+    status_request[column].delete(index);
+    status_due[column].delete(index);
+    status_use[column].delete(index);
+  endfunction
+
+  function automatic void drop_everything();
+    foreach (marks[i]) marks[i].delete();
+    for (int c = 0; c < NUM_CCOL; c++) begin
+      while (status_itagl[c].size() > 0) drop_status(c, 0);
+      drains[c].delete();
+      hold_until[c] = 0;
+      for (int t = 0; t < NUM_ITAGL; t++) answered_hits[c][t] = 0;
+    end
+  endfunction
+
+  // Bus faults that the block must drop, count and flag
+  function automatic void inject_beat_error(
+      int column, sby_tb_drain drain, sby_tb_region_t region, ref logic [47:0] beat_valid,
+      ref logic [47:0][6:0] beat_itag, ref logic [47:0][7:0] beat_qrow,
+      ref logic [47:0][15:0] beat_hitmap, ref logic [47:0][63:0] beat_tot,
+      ref logic [47:0] beat_last);
+    int other;
+    drain.use_of.cause_column_error = 1;
+    case (beat_error_kind)
+      BEAT_ERROR_SECOND_COLUMN: begin
+        other = (column / CCOL_PER_GROUP) * CCOL_PER_GROUP + (column % CCOL_PER_GROUP + 1) % CCOL_PER_GROUP;
+        beat_valid[other] = 1'b1;
+        beat_itag[other] = beat_itag[column];
+        beat_qrow[other] = beat_qrow[column];
+        beat_hitmap[other] = beat_hitmap[column];
+        beat_tot[other] = beat_tot[column];
+        beat_last[other] = 1'b0;
+      end
+      BEAT_ERROR_REPEAT_QROW: begin
+        drain.regions.push_front(region);
+        beat_last[column] = 1'b0;
+      end
+      BEAT_ERROR_WRONG_ITAG: begin
+        drain.regions.push_front(region);
+        beat_itag[column] = beat_itag[column] ^ 7'h01;
+        beat_last[column] = 1'b0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ANSWERS AND BEATS
+  always @(negedge i_clk) begin
+    logic [47:0] stat_valid;
+    logic [47:0] stat_hits;
+    logic [47:0][6:0] stat_itag;
+    logic [47:0] beat_valid;
+    logic [47:0][6:0] beat_itag;
+    logic [47:0][7:0] beat_qrow;
+    logic [47:0][15:0] beat_hitmap;
+    logic [47:0][63:0] beat_tot;
+    logic [47:0] beat_last;
+    sby_tb_drain drain;
+    sby_tb_region_t region;
+    stat_valid = '0;
+    stat_hits = '0;
+    stat_itag = '0;
+    beat_valid = '0;
+    beat_itag = '0;
+    beat_qrow = '0;
+    beat_hitmap = '0;
+    beat_tot = '0;
+    beat_last = '0;
+    for (int c = 0; c < NUM_CCOL; c++) begin
+      emitted_status[c] = 0;
+      if (status_due[c].size() > 0 && status_due[c][0] <= cycle && cycle >= hold_until[c]) begin
+        stat_valid[c] = 1'b1;
+        stat_hits[c]  = status_hits[c][0];
+        stat_itag[c]  = 7'(status_itagl[c][0]);
+        if (status_hits[c][0]) answered_hits[c][status_itagl[c][0]] = 1;
+        drop_status(c, 0);
+        emitted_status[c] = 1;
+      end
+      if (drains[c].size() > 0 && drains[c][0].next_due <= cycle) begin
+        drain = drains[c][0];
+        region = drain.regions.pop_front();
+        beat_valid[c] = 1'b1;
+        beat_itag[c] = 7'(drain.itagl);
+        beat_qrow[c] = 8'(region.qrow);
+        beat_hitmap[c] = 16'(region.hitmap);
+        beat_tot[c] = region.tot;
+        beat_last[c] = drain.regions.size() == 0;
+        if (drain.use_of.index == beat_error_use && drain.beats_sent == 1 &&
+            !drain.use_of.cause_column_error)
+          inject_beat_error(c, drain, region, beat_valid, beat_itag, beat_qrow, beat_hitmap,
+                            beat_tot, beat_last);
+        drain.beats_sent++;
+        drain.last_activity = cycle;
+        drain.next_due = cycle + 1;
+        if (col_gap_percent > 0 && timing_rng.percent(col_gap_percent))
+          drain.next_due += longint'(1 + timing_rng.below(3));
+        if (drain.beats_sent == 1) drain.next_due += longint'(drain.stall_after_first);
+        if (beat_last[c]) void'(drains[c].pop_front());
+      end
+    end
+    for (int g = 0; g < NUM_GROUPS; g++)
+    if (stat_valid[g*CCOL_PER_GROUP+:CCOL_PER_GROUP] != 0 &&
+        beat_valid[g*CCOL_PER_GROUP+:CCOL_PER_GROUP] != 0)
+      overlap_cycles++;
+    if (stat_valid != 0 || beat_valid != 0) last_activity = cycle;
+    o_col_stat_valid  <= stat_valid;
+    o_col_stat_hits   <= stat_hits;
+    o_col_stat_itag   <= stat_itag;
+    o_col_beat_valid  <= beat_valid;
+    o_col_beat_itag   <= beat_itag;
+    o_col_beat_qrow   <= beat_qrow;
+    o_col_beat_hitmap <= beat_hitmap;
+    o_col_beat_tot    <= beat_tot;
+    o_col_beat_last   <= beat_last;
+  end
+
+  // REQUESTS FROM THE BLOCK
+  always @(posedge i_smp) begin
+    sby_tb_trigger trig;
+    sby_tb_drain drain;
+    int itagl;
+    int outstanding;
+    int reads;
+    int column;
+    longint due;
+    longint timeout;
+
+    // Trigger strobe
+    trig = sb.trigger_slot(cycle, i_mat_trig, int'(i_mat_trig_itag));
+    if (trig != null) begin
+      itagl = trig.itagl;
+      for (int c = 0; c < NUM_CCOL; c++) begin
+        if (marks[itagl*NUM_CCOL+c].size() != 0)
+          tb_fail(
+              $sformatf(
+              "ITAGL %0d allocated while ccol %0d still holds marks of its last use", itagl, c + 1
+              ));
+        foreach (drains[c][i])
+        if (drains[c][i].itagl == itagl)
+          tb_fail($sformatf(
+                  "ITAGL %0d allocated while ccol %0d still drains its last use", itagl, c + 1));
+        answered_hits[c][itagl] = 0;
+      end
+      use_of[itagl] = trig;
+      foreach (trig.regions[i])
+      marks[itagl*NUM_CCOL+trig.regions[i].ccol-1].push_back(trig.regions[i]);
+    end
+
+    // Probes
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!i_col_probe[g]) continue;
+      itagl = int'(i_col_probe_itag[g]);
+      if (use_of[itagl] == null)
+        tb_fail($sformatf("group %0d probes ITAGL %0d, which no trigger strobe has marked", g, itagl
+                ));
+      for (int k = 0; k < CCOL_PER_GROUP; k++) begin
+        column = g * CCOL_PER_GROUP + k;
+        outstanding = status_due[column].size() + int'(emitted_status[column]);
+        if (outstanding >= 2)
+          tb_fail($sformatf("group %0d probes ITAGL %0d with two probes outstanding", g, itagl));
+        due = cycle + longint'(2 + extra_latency());
+        if (due <= last_status_due[column]) due = last_status_due[column] + 1;
+        last_status_due[column] = due;
+        status_itagl[column].push_back(itagl);
+        status_hits[column].push_back(marks[itagl*NUM_CCOL+column].size() != 0);
+        status_request[column].push_back(cycle);
+        status_due[column].push_back(due);
+        status_use[column].push_back(use_of[itagl]);
+        if (stall_kind == STALL_STATUS && use_of[itagl].index == stall_use &&
+            column == stall_ccol - 1)
+          hold_until[column] = cycle + longint'(2 + stall_cycles);
+      end
+    end
+
+    // Reads
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      reads = 0;
+      for (int k = 0; k < CCOL_PER_GROUP; k++) reads += int'(i_col_read[g*CCOL_PER_GROUP+k]);
+      if (reads > 1) tb_fail($sformatf("group %0d reads %0d columns in one cycle", g, reads));
+    end
+    for (int c = 0; c < NUM_CCOL; c++) begin
+      if (!i_col_read[c]) continue;
+      itagl = int'(i_col_read_itag[c/CCOL_PER_GROUP]);
+      if (!answered_hits[c][itagl])
+        tb_fail($sformatf(
+                "ccol %0d read for ITAGL %0d without a status answer with hits", c + 1, itagl));
+      for (int k = 0; k < CCOL_PER_GROUP; k++) begin
+        column = (c / CCOL_PER_GROUP) * CCOL_PER_GROUP + k;
+        if (drains[column].size() != 0)
+          tb_fail($sformatf("ccol %0d read while ccol %0d still sends beats", c + 1, column + 1));
+      end
+      if (marks[itagl*NUM_CCOL+c].size() == 0)
+        tb_fail($sformatf("ccol %0d read for ITAGL %0d holds no marks", c + 1, itagl));
+      drain = new(itagl, use_of[itagl], cycle, cycle + longint'(2 + extra_latency()));
+      drain.regions = marks[itagl*NUM_CCOL+c];
+      marks[itagl*NUM_CCOL+c].delete();
+      if (stall_kind == STALL_BEAT && use_of[itagl].index == stall_use && c == stall_ccol - 1)
+        drain.stall_after_first = stall_cycles;
+      drains[c].push_back(drain);
+      answered_hits[c][itagl] = 0;
+    end
+
+    // Aborts
+    for (int c = 0; c < NUM_CCOL; c++) begin
+      if (!i_col_abort[c]) continue;
+      itagl = int'(i_col_abort_itag[c/CCOL_PER_GROUP]);
+      marks[itagl*NUM_CCOL+c].delete();
+      for (int i = drains[c].size() - 1; i >= 0; i--)
+      if (drains[c][i].itagl == itagl) drains[c].delete(i);
+      for (int i = status_itagl[c].size() - 1; i >= 0; i--)
+      if (status_itagl[c][i] == itagl) drop_status(c, i);
+      answered_hits[c][itagl] = 0;
+      aborts_seen++;
+    end
+
+    // Clear, after the strobe of the same cycle
+    if (i_mat_clear) begin
+      drop_everything();
+      sb.on_clear(cycle);
+    end
+
+    // Answers past the timeout are a legal cause of truncation
+    timeout = longint'(sb.col_timeout());
+    for (int c = 0; c < NUM_CCOL; c++) begin
+      foreach (status_request[c][i])
+      if (cycle - status_request[c][i] >= timeout - 2) status_use[c][i].cause_late = 1;
+      if (drains[c].size() > 0 && cycle - drains[c][0].last_activity >= timeout - 2)
+        drains[c][0].use_of.cause_late = 1;
+    end
+
+    if (i_mat_trig || i_col_probe != 0 || i_col_read != 0 || i_col_abort != 0)
+      last_activity = cycle;
+  end
+endmodule

@@ -1,0 +1,258 @@
+`timescale 1ns / 1ps
+package sby_tb_pkg;
+
+  // C REFERENCE MODEL
+  import "DPI-C" function void sby_enc_stream_begin(
+    input int tree,
+    input int tot_en,
+    input int chipid_en,
+    input int chip_id,
+    input int hit_limit
+  );
+  import "DPI-C" function void sby_enc_event_begin(input int tag);
+  import "DPI-C" function void sby_enc_region(
+    input int ccol,
+    input int qrow,
+    input int hitmap,
+    input bit [63:0] tot
+  );
+  import "DPI-C" function int sby_enc_event_end(input int truncated);
+  import "DPI-C" function int sby_enc_stream_end();
+  import "DPI-C" function void sby_enc_get_block(
+    input int index,
+    output bit [63:0] block
+  );
+  import "DPI-C" function int sby_enc_stream_bits();
+  import "DPI-C" function void sby_dec_reset();
+  import "DPI-C" function void sby_dec_format(
+    input int tree,
+    input int tot_en,
+    input int chipid_en
+  );
+  import "DPI-C" function int sby_dec_block(input bit [63:0] block);
+  import "DPI-C" function void sby_dec_flush();
+  import "DPI-C" function int sby_dec_num_events();
+  import "DPI-C" function void sby_dec_get_event(
+    input  int ev,
+    output int tag,
+    output int truncated,
+    output int num_regions,
+    output int stream,
+    output int first_in_stream
+  );
+  import "DPI-C" function void sby_dec_get_region(
+    input int ev,
+    input int r,
+    output int ccol,
+    output int qrow,
+    output int hitmap,
+    output bit [63:0] tot
+  );
+  import "DPI-C" function int sby_dec_num_streams();
+  import "DPI-C" function void sby_dec_get_stream(
+    input  int s,
+    output int num_events,
+    output int num_blocks,
+    output int payload_bits
+  );
+
+  // SPECIFICATION CONSTANTS
+  localparam int NUM_CCOL = 48;
+  localparam int NUM_GROUPS = 8;
+  localparam int CCOL_PER_GROUP = 6;
+  localparam int NUM_QROW = 192;
+  localparam int MATRIX_ROWS = 384;
+  localparam int MATRIX_COLS = 384;
+  localparam int NUM_ITAGL = 128;
+  localparam int NUM_LANES = 4;
+  localparam int EOC_SLOTS = 512;
+
+  localparam byte SYM_IDLE = 8'h6A;
+  localparam byte SYM_SYNC = 8'h81;
+  localparam byte SYM_TRIG = 8'h2B;
+  localparam byte SYM_RD = 8'h2D;
+  localparam byte SYM_WR = 8'h33;
+  localparam byte SYM_CLR = 8'h35;
+
+  localparam int ADDR_FORMAT = 'h00;
+  localparam int ADDR_LANES = 'h01;
+  localparam int ADDR_EVENTS_PER_STREAM = 'h02;
+  localparam int ADDR_HIT_LIMIT = 'h03;
+  localparam int ADDR_COL_TIMEOUT = 'h04;
+  localparam int ADDR_EOC_WATERMARK = 'h05;
+  localparam int ADDR_SERVICE_PERIOD = 'h06;
+  localparam int ADDR_POWER = 'h07;
+  localparam int ADDR_TRIG_ACCEPTED = 'h10;
+  localparam int ADDR_TRIG_REFUSED = 'h11;
+  localparam int ADDR_EOC_OVERFLOW = 'h12;
+  localparam int ADDR_COL_TIMEOUTS = 'h13;
+  localparam int ADDR_COL_ERRORS = 'h14;
+  localparam int ADDR_HIT_LIMIT_TRUNC = 'h15;
+  localparam int ADDR_CMD_ERRORS = 'h16;
+  localparam int ADDR_SEU_CORRECTED = 'h17;
+  localparam int ADDR_READBACK_DROPPED = 'h18;
+  localparam int ADDR_IN_FLIGHT = 'h19;
+  localparam int ADDR_CHIP_STATUS = 'h1A;
+  localparam int ADDR_CHIP_ID_CODE = 'h1F;
+
+  localparam int CTRL_IDLE = 'h01;
+  localparam int CTRL_READBACK = 'h02;
+  localparam int CTRL_FORMAT = 'h03;
+
+  // TYPES
+  typedef struct {
+    int ccol;
+    int qrow;
+    int hitmap;
+    bit [63:0] tot;
+  } sby_tb_region_t;
+
+  // Same bit order as the format marker
+  typedef struct packed {
+    bit [1:0] lane_code;
+    bit [1:0] chip_id;
+    bit chipid_en;
+    bit tot_en;
+    bit tree;
+  } sby_tb_format_t;
+
+  localparam sby_tb_format_t RESET_FORMAT = 7'b00_00_0_1_0;
+
+  typedef enum int {
+    STALL_NONE,
+    STALL_STATUS,
+    STALL_BEAT
+  } sby_tb_stall_e;
+
+  typedef enum int {
+    BEAT_ERROR_NONE,
+    BEAT_ERROR_SECOND_COLUMN,  // the same beat also on another column of the group
+    BEAT_ERROR_REPEAT_QROW,  // the beat is sent twice
+    BEAT_ERROR_WRONG_ITAG  // an extra beat with another ITAGL
+  } sby_tb_beat_error_e;
+
+  // RUN STATE
+  string test_name = "unnamed";
+  longint cycle = 0;
+  longint last_activity = 0;
+  bit lane_pd_now[4];
+  longint max_cycles = 3_000_000;
+  longint idle_limit = 100_000;
+  longint blocks_taken = 0;  // every block the serializers took, idle ones too
+  int overlap_cycles = 0;  // cycles with a status answer and a beat in one group
+  int aborts_seen = 0;
+
+  // Stimulus knobs
+  int col_extra_latency = 0;  // random extra cycles on top of the nominal two
+  int col_gap_percent = 0;  // chance of a gap cycle between two beats
+  int ser_stall_percent = 0;  // chance of a skipped serializer slot
+  bit ser_hold = 0;  // every serializer holds ready low
+  int stall_use = -1;  // trigger index (in the epoch) whose column stalls
+  int stall_ccol = 0;
+  sby_tb_stall_e stall_kind = STALL_NONE;
+  int stall_cycles = 0;
+  int beat_error_use = -1;  // trigger index with one bus error, at the second beat of a read
+  sby_tb_beat_error_e beat_error_kind = BEAT_ERROR_NONE;
+
+  // COMMAND SYMBOLS WAITING FOR THE DRIVER
+  byte cmd_symbols[$];
+  bit cmd_rst_n[$];  // reset input for the same cycle
+  bit cmd_locked = 0;  // decoder state predicted by the driver
+  int cmd_errors = 0;  // command errors predicted by the driver
+
+  function automatic void cmd_raw(byte symbol);
+    cmd_symbols.push_back(symbol);
+    cmd_rst_n.push_back(1'b1);
+  endfunction
+
+  function automatic void cmd_idle(int count);
+    for (int i = 0; i < count; i++) cmd_raw(SYM_IDLE);
+  endfunction
+
+  function automatic void cmd_sync();
+    cmd_raw(SYM_SYNC);
+  endfunction
+
+  function automatic void cmd_clear();
+    cmd_raw(SYM_CLR);
+  endfunction
+
+  function automatic void cmd_nibbles(int value, int count);
+    for (int i = count - 1; i >= 0; i--) cmd_raw(byte'('h40 | ((value >> (4 * i)) & 'hF)));
+  endfunction
+
+  function automatic void cmd_trigger(int tag);
+    cmd_raw(SYM_TRIG);
+    cmd_nibbles(tag, 2);
+  endfunction
+
+  function automatic void cmd_read(int addr);
+    cmd_raw(SYM_RD);
+    cmd_nibbles(addr, 2);
+  endfunction
+
+  function automatic void cmd_write(int addr, int data);
+    cmd_raw(SYM_WR);
+    cmd_nibbles(addr, 2);
+    cmd_nibbles(data, 4);
+  endfunction
+
+  // Reset low for the given cycles, then high from the next symbol on
+  function automatic void cmd_reset(int cycles, byte symbol = SYM_IDLE);
+    for (int i = 0; i < cycles; i++) begin
+      cmd_symbols.push_back(symbol);
+      cmd_rst_n.push_back(1'b0);
+    end
+  endfunction
+
+  function automatic void tb_fail(string reason);
+    $display("TEST %s FAIL: %s", test_name, reason);
+    $fatal(1);
+  endfunction
+
+  function automatic int popcount16(int value);
+    int count = 0;
+    for (int i = 0; i < 16; i++) count += value[i];
+    return count;
+  endfunction
+
+  function automatic int lanes_of_code(bit [1:0] code);
+    return (code == 0) ? 1 : (code == 1) ? 2 : 4;
+  endfunction
+
+  function automatic string fmt_str(sby_tb_format_t fmt);
+    return $sformatf(
+        "tree=%0d tot=%0d chipid_en=%0d chip_id=%0d lanes=%0d",
+        fmt.tree,
+        fmt.tot_en,
+        fmt.chipid_en,
+        fmt.chip_id,
+        lanes_of_code(
+            fmt.lane_code
+        )
+    );
+  endfunction
+
+  `include "sby_tb_rng.svh"
+  `include "sby_tb_trigger.svh"
+  `include "sby_tb_hit_set.svh"
+  `include "sby_tb_hit_gen.svh"
+  `include "sby_tb_drain.svh"
+  `include "sby_tb_scoreboard.svh"
+
+sby_tb_rng timing_rng = new(1);
+  sby_tb_scoreboard sb = new();
+
+  `include "sby_tb_reassembler.svh"
+
+sby_tb_reassembler reasm = new();
+
+  // Closes the checks of one reset epoch and starts the next
+  function automatic void tb_epoch_end(bit final_check);
+    if (final_check) reasm.check_empty();
+    sb.check_epoch(final_check);
+    sb.reset_epoch();
+    reasm.reset();
+  endfunction
+
+endpackage

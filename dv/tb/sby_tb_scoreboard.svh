@@ -1,0 +1,515 @@
+class sby_tb_scoreboard;
+  typedef struct {
+    int tag;
+    longint cycle;
+    bit decoded;
+  } trig_cmd_t;
+
+  typedef struct {
+    int addr;
+    int id;
+  } read_cmd_t;
+
+  sby_tb_hit_gen gen;
+
+  // TRIGGERS
+  trig_cmd_t pending_triggers[$];
+  sby_tb_trigger accepted[$];
+  int trigger_outcome[$];  // per decoded trigger command: 1 accepted, 0 refused
+  int next_itagl;
+  longint clear_cycles[$];
+
+  // REGISTERS
+  int shadow[int];
+  int hit_limit_history[$];
+  int eps_history[$];
+  int format_history[$];
+  int lanes_history[$];
+  read_cmd_t pending_reads[$];
+  int read_value[int];
+  int next_read_id;
+  int dropped_reads;
+  int allowed_read_drops;
+  int predicted_cmd_errors;
+
+  // DATA BLOCKS
+  bit [63:0] blocks[$];
+  sby_tb_format_t block_format[$];
+  longint block_cycle[$];
+  sby_tb_format_t dec_format;
+
+  // RESULTS OF THE LAST CHECKED EPOCH
+  int stream_first[$];
+  int stream_events[$];
+  int stream_blocks[$];
+  int stream_bits[$];
+  bit event_truncated[$];
+  int event_regions[$];
+  longint hits_checked;
+  longint events_checked;
+  longint streams_checked;
+  longint blocks_checked;
+  longint truncated_events;
+
+  function new();
+    gen = new();
+    reset_epoch();
+  endfunction
+
+  // EPOCH STATE
+  function void reset_epoch();
+    pending_triggers.delete();
+    accepted.delete();
+    trigger_outcome.delete();
+    clear_cycles.delete();
+    next_itagl = 0;
+    pending_reads.delete();
+    blocks.delete();
+    block_format.delete();
+    block_cycle.delete();
+    shadow.delete();
+    shadow[ADDR_FORMAT] = 'h0002;
+    shadow[ADDR_LANES] = 0;
+    shadow[ADDR_EVENTS_PER_STREAM] = 16;
+    shadow[ADDR_HIT_LIMIT] = 0;
+    shadow[ADDR_COL_TIMEOUT] = 32;
+    shadow[ADDR_EOC_WATERMARK] = 192;
+    shadow[ADDR_SERVICE_PERIOD] = 8;
+    shadow[ADDR_POWER] = 1;
+    hit_limit_history = '{0};
+    eps_history = '{16};
+    format_history = '{'h0002};
+    lanes_history = '{0};
+    sby_dec_reset();
+    set_format(RESET_FORMAT);
+  endfunction
+
+  function void set_format(sby_tb_format_t fmt);
+    dec_format = fmt;
+    sby_dec_format(int'(fmt.tree), int'(fmt.tot_en), int'(fmt.chipid_en));
+  endfunction
+
+  // COMMANDS, AS PREDICTED BY THE DRIVER'S DECODER MODEL
+  function void on_trigger_cmd(int tag, longint now, bit decoded);
+    trig_cmd_t entry;
+    entry.tag = tag;
+    entry.cycle = now;
+    entry.decoded = decoded;
+    pending_triggers.push_back(entry);
+  endfunction
+
+  static function int clamp(int addr, int data);
+    int field;
+    case (addr)
+      ADDR_FORMAT: return data & 'h1F;
+      ADDR_LANES: begin
+        field = data & 3;
+        return (field == 3) ? 2 : field;
+      end
+      ADDR_EVENTS_PER_STREAM: begin
+        field = data & 'h1F;
+        return (field < 1) ? 1 : (field > 16) ? 16 : field;
+      end
+      ADDR_HIT_LIMIT: return data & 'hFFFF;
+      ADDR_COL_TIMEOUT: begin
+        field = data & 'hFF;
+        return (field < 4) ? 4 : field;
+      end
+      ADDR_EOC_WATERMARK: begin
+        field = data & 'h3FF;
+        return (field > 512) ? 512 : field;
+      end
+      ADDR_SERVICE_PERIOD: begin
+        field = data & 'hFF;
+        return (field < 1) ? 1 : field;
+      end
+      ADDR_POWER: return data & 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function void on_write_cmd(int addr, int data);
+    if (!shadow.exists(addr)) return;
+    shadow[addr] = clamp(addr, data);
+    if (addr == ADDR_HIT_LIMIT) hit_limit_history.push_back(shadow[addr]);
+    if (addr == ADDR_EVENTS_PER_STREAM) eps_history.push_back(shadow[addr]);
+    if (addr == ADDR_FORMAT) format_history.push_back(shadow[addr]);
+    if (addr == ADDR_LANES) lanes_history.push_back(shadow[addr]);
+  endfunction
+
+  function int on_read_cmd(int addr);
+    read_cmd_t entry;
+    entry.addr = addr;
+    entry.id   = next_read_id++;
+    pending_reads.push_back(entry);
+    return entry.id;
+  endfunction
+
+  // Reads dropped by a full read-back queue leave gaps in the order
+  function void on_readback(int addr, int data);
+    read_cmd_t entry;
+    while (pending_reads.size() > 0 && pending_reads[0].addr != addr) begin
+      void'(pending_reads.pop_front());
+      dropped_reads++;
+    end
+    if (pending_reads.size() == 0)
+      tb_fail($sformatf("read-back block for address 0x%02h that no read asked for", addr));
+    entry = pending_reads.pop_front();
+    read_value[entry.id] = data;
+  endfunction
+
+  // A format marker carries values that were written to FORMAT and LANES
+  function bit format_was_written(sby_tb_format_t fmt);
+    bit format_found = 0;
+    bit lanes_found = 0;
+    foreach (format_history[i]) if (format_history[i] == int'(fmt[4:0])) format_found = 1;
+    foreach (lanes_history[i]) if (lanes_history[i] == int'(fmt.lane_code)) lanes_found = 1;
+    return format_found && lanes_found;
+  endfunction
+
+  function int col_timeout();
+    return shadow[ADDR_COL_TIMEOUT];
+  endfunction
+
+  // TRIGGER STROBES, CHECKED EVERY CYCLE
+  function sby_tb_trigger trigger_slot(longint now, bit strobe, int itagl);
+    trig_cmd_t command;
+    sby_tb_trigger trig;
+    sby_tb_hit_set hits;
+    int group_regions[NUM_GROUPS];
+    while (pending_triggers.size() > 0 && pending_triggers[0].cycle < now - 2)
+    void'(pending_triggers.pop_front());
+    if (pending_triggers.size() == 0 || pending_triggers[0].cycle != now - 2) begin
+      if (strobe)
+        tb_fail($sformatf(
+                "o_mat_trig in cycle %0d with no trigger command ending 2 cycles earlier", now));
+      return null;
+    end
+    command = pending_triggers.pop_front();
+    if (!command.decoded) begin
+      if (strobe)
+        tb_fail($sformatf("o_mat_trig in cycle %0d for a trigger the decoder must ignore", now));
+      return null;
+    end
+    trigger_outcome.push_back(strobe ? 1 : 0);
+    if (!strobe) return null;
+    if (itagl != next_itagl)
+      tb_fail($sformatf("trigger accepted with ITAGL %0d, expected %0d", itagl, next_itagl));
+    next_itagl = (next_itagl + 1) % NUM_ITAGL;
+    trig = new(accepted.size(), command.tag, itagl, command.cycle, now);
+    hits = gen.next_hits();
+    hits.to_regions(trig.regions);
+    trig.num_hits = hits.num_hits();
+    foreach (group_regions[g]) group_regions[g] = 0;
+    foreach (trig.regions[i]) group_regions[(trig.regions[i].ccol-1)/CCOL_PER_GROUP]++;
+    foreach (group_regions[g]) if (group_regions[g] > EOC_SLOTS - 12) trig.cause_overflow = 1;
+    if (shadow[ADDR_EOC_WATERMARK] < NUM_QROW) trig.cause_overflow = 1;
+    accepted.push_back(trig);
+    return trig;
+  endfunction
+
+  function void on_clear(longint now);
+    clear_cycles.push_back(now);
+    foreach (accepted[i]) accepted[i].cause_clear = 1;
+  endfunction
+
+  // DATA BLOCKS IN DEALT ORDER
+  function void data_block(bit [63:0] data, longint now);
+    int code;
+    blocks.push_back(data);
+    block_format.push_back(dec_format);
+    block_cycle.push_back(now);
+    code = sby_dec_block(data);
+    if (code < 0)
+      tb_fail($sformatf(
+              "C decoder rejects data block %0d (%016h, %s): code %0d",
+              blocks.size() - 1,
+              data,
+              fmt_str(
+                  dec_format
+              ),
+              code
+              ));
+  endfunction
+
+  // EVENT CHECK AGAINST THE INJECTED HITS
+  function void get_decoded(int ev, ref sby_tb_region_t regions[$], output int tag,
+                            output int truncated, output int stream, output int first);
+    int num_regions;
+    sby_tb_region_t region;
+    sby_dec_get_event(ev, tag, truncated, num_regions, stream, first);
+    regions.delete();
+    for (int r = 0; r < num_regions; r++) begin
+      sby_dec_get_region(ev, r, region.ccol, region.qrow, region.hitmap, region.tot);
+      regions.push_back(region);
+    end
+  endfunction
+
+  static function bit [63:0] tot_mask(int hitmap);
+    bit [63:0] mask = '0;
+    for (int i = 0; i < 16; i++) if (hitmap[i]) mask[4*i+:4] = 4'hF;
+    return mask;
+  endfunction
+
+  static function string region_str(sby_tb_region_t r);
+    return $sformatf("(ccol %0d qrow %0d map %04h tot %016h)", r.ccol, r.qrow, r.hitmap, r.tot);
+  endfunction
+
+  function bit same_region(sby_tb_region_t got, sby_tb_region_t want, bit tot_en);
+    if (got.ccol != want.ccol || got.qrow != want.qrow || got.hitmap != want.hitmap) return 0;
+    if (tot_en && ((got.tot & tot_mask(got.hitmap)) != want.tot)) return 0;
+    return 1;
+  endfunction
+
+  function void check_event(int ev, int stream_index, bit first_expected, sby_tb_format_t fmt);
+    sby_tb_region_t got[$];
+    sby_tb_trigger trig;
+    int tag;
+    int truncated;
+    int stream;
+    int first;
+    int want_index;
+    int key;
+    int last_key;
+    string where;
+    get_decoded(ev, got, tag, truncated, stream, first);
+    if (ev >= accepted.size())
+      tb_fail($sformatf(
+              "event %0d (tag 0x%02h) decoded but only %0d triggers were accepted",
+              ev,
+              tag,
+              accepted.size()
+              ));
+    trig  = accepted[ev];
+    where = $sformatf("event %0d (trigger tag 0x%02h, ITAGL %0d)", ev, trig.tag, trig.itagl);
+    if (stream != stream_index)
+      tb_fail($sformatf(
+              "%s: decoder puts it in stream %0d, expected %0d", where, stream, stream_index));
+    if ((first != 0) != first_expected) tb_fail($sformatf("%s: first-in-stream %0d", where, first));
+    if (tag != trig.tag)
+      tb_fail($sformatf("%s: stream carries tag 0x%02h, events out of trigger order?", where, tag));
+    last_key = -1;
+    foreach (got[i]) begin
+      key = got[i].ccol * 256 + got[i].qrow;
+      if (key <= last_key)
+        tb_fail($sformatf("%s: region %s out of order or repeated", where, region_str(got[i])));
+      last_key = key;
+      if (got[i].hitmap == 0)
+        tb_fail($sformatf("%s: region %s with an empty map", where, region_str(got[i])));
+    end
+    if (truncated == 0) begin
+      if (got.size() != trig.regions.size())
+        tb_fail($sformatf(
+                "%s: %0d regions decoded, %0d injected, event not truncated",
+                where,
+                got.size(),
+                trig.regions.size()
+                ));
+      foreach (got[i])
+      if (!same_region(got[i], trig.regions[i], fmt.tot_en))
+        tb_fail($sformatf(
+                "%s: region %0d is %s, injected %s",
+                where,
+                i,
+                region_str(
+                    got[i]
+                ),
+                region_str(
+                    trig.regions[i]
+                )
+                ));
+    end else begin
+      want_index = 0;
+      foreach (got[i]) begin
+        while (want_index < trig.regions.size() &&
+               trig.regions[want_index].ccol * 256 + trig.regions[want_index].qrow <
+               got[i].ccol * 256 + got[i].qrow)
+        want_index++;
+        if (want_index >= trig.regions.size() || !same_region(
+                got[i], trig.regions[want_index], fmt.tot_en
+            ))
+          tb_fail($sformatf(
+                  "%s: truncated event holds %s, which was not injected", where, region_str(got[i])
+                  ));
+      end
+      truncated_events++;
+    end
+    foreach (got[i]) hits_checked += longint'(popcount16(got[i].hitmap));
+    event_truncated.push_back(truncated != 0);
+    event_regions.push_back(got.size());
+    events_checked++;
+  endfunction
+
+  // BIT-FOR-BIT COMPARISON WITH THE C ENCODER
+  function string encode_compare(int first_event, int num_events, int first_block, int num_blocks,
+                                 int payload_bits, int hit_limit);
+    sby_tb_format_t fmt;
+    sby_tb_region_t got[$];
+    sby_tb_trigger trig;
+    int tag;
+    int truncated;
+    int stream;
+    int first;
+    int sent_truncated;
+    int model_blocks;
+    bit [63:0] block;
+    fmt = block_format[first_block];
+    sby_enc_stream_begin(int'(fmt.tree), int'(fmt.tot_en), int'(fmt.chipid_en), int'(fmt.chip_id),
+                         hit_limit);
+    for (int ev = first_event; ev < first_event + num_events; ev++) begin
+      trig = accepted[ev];
+      get_decoded(ev, got, tag, truncated, stream, first);
+      sby_enc_event_begin(trig.tag);
+      if (truncated != 0 && trig.external_cause()) begin
+        foreach (got[i]) sby_enc_region(got[i].ccol, got[i].qrow, got[i].hitmap, got[i].tot);
+        void'(sby_enc_event_end(1));
+      end else begin
+        foreach (trig.regions[i])
+        sby_enc_region(trig.regions[i].ccol, trig.regions[i].qrow, trig.regions[i].hitmap,
+                       trig.regions[i].tot);
+        sent_truncated = sby_enc_event_end(0);
+        if (truncated != 0 && sent_truncated == 0) begin
+          void'(sby_enc_stream_end());
+          return $sformatf(
+              "event %0d (tag 0x%02h) carries the truncation marker with no cause (causes:%s, hit limit %0d)",
+              ev,
+              trig.tag,
+              trig.causes(),
+              hit_limit
+          );
+        end
+        if (truncated == 0 && sent_truncated != 0) begin
+          void'(sby_enc_stream_end());
+          return $sformatf(
+              "event %0d (tag 0x%02h) should be cut by hit limit %0d", ev, trig.tag, hit_limit
+          );
+        end
+      end
+    end
+    model_blocks = sby_enc_stream_end();
+    if (model_blocks != num_blocks)
+      return $sformatf("%0d blocks, C encoder gives %0d", num_blocks, model_blocks);
+    if (sby_enc_stream_bits() != payload_bits)
+      return $sformatf(
+          "%0d payload bits decoded, C encoder gives %0d", payload_bits, sby_enc_stream_bits()
+      );
+    for (int b = 0; b < num_blocks; b++) begin
+      sby_enc_get_block(b, block);
+      if (block != blocks[first_block+b])
+        return $sformatf(
+            "block %0d of the stream is %016h, C encoder gives %016h",
+            b,
+            blocks[first_block+b],
+            block
+        );
+    end
+    return "";
+  endfunction
+
+  function void check_stream(int s, int first_event, int first_block, output int num_events,
+                             output int num_blocks);
+    int payload_bits;
+    int max_eps = 0;
+    int candidates[$];
+    string first_reason;
+    string reason;
+    sby_tb_format_t fmt;
+    sby_dec_get_stream(s, num_events, num_blocks, payload_bits);
+    if (num_events < 1) tb_fail($sformatf("stream %0d holds no event", s));
+    foreach (eps_history[i]) if (eps_history[i] > max_eps) max_eps = eps_history[i];
+    if (num_events > max_eps)
+      tb_fail(
+          $sformatf(
+          "stream %0d holds %0d events, EVENTS_PER_STREAM is at most %0d", s, num_events, max_eps));
+    if (first_block + num_blocks > blocks.size())
+      tb_fail($sformatf(
+              "stream %0d needs %0d blocks, only %0d received",
+              s,
+              num_blocks,
+              blocks.size() - first_block
+              ));
+    fmt = block_format[first_block];
+    for (int b = 0; b < num_blocks; b++) begin
+      if (blocks[first_block+b][63] != (b == 0))
+        tb_fail($sformatf("stream %0d block %0d has NS=%0d", s, b, blocks[first_block+b][63]));
+      if (block_format[first_block+b] != fmt)
+        tb_fail($sformatf("stream %0d changes format at block %0d", s, b));
+    end
+    for (int ev = first_event; ev < first_event + num_events; ev++)
+    check_event(ev, s, ev == first_event, fmt);
+
+    candidates.push_back(shadow[ADDR_HIT_LIMIT]);
+    foreach (hit_limit_history[i])
+    if (!(hit_limit_history[i] inside {candidates})) candidates.push_back(hit_limit_history[i]);
+    first_reason = "";
+    foreach (candidates[i]) begin
+      reason = encode_compare(first_event, num_events, first_block, num_blocks, payload_bits,
+                              candidates[i]);
+      if (reason == "") begin
+        first_reason = "";
+        break;
+      end
+      if (i == 0) first_reason = reason;
+    end
+    if (first_reason != "")
+      tb_fail($sformatf(
+              "stream %0d (events %0d to %0d, %s): %s",
+              s,
+              first_event,
+              first_event + num_events - 1,
+              fmt_str(
+                  fmt
+              ),
+              first_reason
+              ));
+    stream_first.push_back(first_event);
+    stream_events.push_back(num_events);
+    stream_blocks.push_back(num_blocks);
+    stream_bits.push_back(payload_bits);
+    streams_checked++;
+    blocks_checked += longint'(num_blocks);
+  endfunction
+
+  // Checks every complete stream. At the end of a test every accepted
+  // trigger must have its event and every block must belong to a stream.
+  function void check_epoch(bit final_check);
+    int num_streams;
+    int num_decoded;
+    int ev = 0;
+    int blk = 0;
+    int num_events;
+    int num_blocks;
+    stream_first.delete();
+    stream_events.delete();
+    stream_blocks.delete();
+    stream_bits.delete();
+    event_truncated.delete();
+    event_regions.delete();
+    if (final_check) sby_dec_flush();
+    num_streams = sby_dec_num_streams();
+    for (int s = 0; s < num_streams; s++) begin
+      check_stream(s, ev, blk, num_events, num_blocks);
+      ev += num_events;
+      blk += num_blocks;
+    end
+    if (final_check) begin
+      num_decoded = sby_dec_num_events();
+      if (num_decoded != ev)
+        tb_fail($sformatf("decoder completed %0d events but its streams hold %0d", num_decoded, ev
+                ));
+      if (ev != accepted.size())
+        tb_fail($sformatf("%0d triggers accepted, %0d events received", accepted.size(), ev));
+      if (blk != blocks.size())
+        tb_fail($sformatf(
+                "%0d data blocks received, the streams account for %0d", blocks.size(), blk));
+      dropped_reads += pending_reads.size();
+      pending_reads.delete();
+      if (dropped_reads != allowed_read_drops)
+        tb_fail($sformatf(
+                "%0d register reads got no read-back block, %0d expected",
+                dropped_reads,
+                allowed_read_drops
+                ));
+    end
+  endfunction
+endclass

@@ -1,0 +1,1020 @@
+`timescale 1ns / 1ps
+// Top-level tests, selected by +TEST=<name>.
+module sby_tb_tests (
+    input logic i_clk
+);
+  import sby_tb_pkg::*;
+
+  int seed;
+  sby_tb_rng test_rng;
+
+  // HELPERS
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge i_clk);
+  endtask
+
+  task automatic wait_cmds();
+    while (cmd_symbols.size() > 0) @(negedge i_clk);
+    wait_cycles(2);
+  endtask
+
+  task automatic reg_write(int addr, int data);
+    cmd_write(addr, data);
+    wait_cmds();
+  endtask
+
+  task automatic reg_read(int addr, output int data);
+    int id;
+    longint start;
+    id = sb.next_read_id;
+    cmd_read(addr);
+    wait_cmds();
+    if (sb.next_read_id != id + 1)
+      tb_fail($sformatf("read of 0x%02h was not decoded (decoder locked %0d)", addr, cmd_locked));
+    start = cycle;
+    while (!sb.read_value.exists(
+        id
+    )) begin
+      @(negedge i_clk);
+      if (cycle - start > 50_000)
+        tb_fail($sformatf("no read-back block for the read of 0x%02h", addr));
+    end
+    data = sb.read_value[id];
+  endtask
+
+  task automatic reg_expect(int addr, int expected, string what = "");
+    int data;
+    reg_read(addr, data);
+    if (data != expected)
+      tb_fail($sformatf(
+              "register 0x%02h %s reads 0x%04h, expected 0x%04h", addr, what, data, expected));
+  endtask
+
+  task automatic wait_quiet(int quiet_cycles);
+    longint start = cycle;
+    while (cycle - last_activity < quiet_cycles || cmd_symbols.size() > 0) begin
+      @(negedge i_clk);
+      if (cycle - start > 2_000_000) tb_fail("drain: the block never went quiet");
+    end
+  endtask
+
+  // Everything accepted has left once the chip is quiet and nothing is in flight
+  task automatic drain();
+    int in_flight;
+    wait_quiet(400);
+    reg_read(ADDR_IN_FLIGHT, in_flight);
+    if (in_flight != 0)
+      tb_fail($sformatf("hang: IN_FLIGHT reads %0d after the block went quiet", in_flight));
+    wait_quiet(100);
+  endtask
+
+  task automatic send_trigger(int tag);
+    cmd_trigger(tag & 'hFF);
+  endtask
+
+  task automatic send_triggers(int count, int min_gap, int max_gap);
+    for (int i = 0; i < count; i++) begin
+      send_trigger(test_rng.below(256));
+      cmd_idle(min_gap + test_rng.below(max_gap - min_gap + 1));
+      wait_cmds();
+    end
+  endtask
+
+  function automatic sby_tb_hit_set region_set(int ccol, int first_qrow, int count, int step = 1);
+    sby_tb_hit_set hits = new();
+    for (int q = 0; q < count; q++)
+    hits.add_region(ccol, first_qrow + q * step, 1 + test_rng.below('hFFFF), {
+                    test_rng.next(), test_rng.next()});
+    return hits;
+  endfunction
+
+  function automatic void merge(sby_tb_hit_set into, sby_tb_hit_set from);
+    foreach (from.tot_of_pixel[p]) into.tot_of_pixel[p] = from.tot_of_pixel[p];
+  endfunction
+
+  task automatic counters_clean();
+    reg_expect(ADDR_COL_TIMEOUTS, 0, "COL_TIMEOUTS");
+    reg_expect(ADDR_COL_ERRORS, 0, "COL_ERRORS");
+    reg_expect(ADDR_EOC_OVERFLOW, 0, "EOC_OVERFLOW");
+  endtask
+
+  // Final drain and the checks that every test shares
+  task automatic finish_checks(bit clean = 1);
+    drain();
+    if (clean) counters_clean();
+    drain();
+    reasm.check_empty();
+    sb.check_epoch(1'b1);
+    for (int l = 0; l < NUM_LANES; l++)
+      if (lane_pd_now[l] != (l >= reasm.active_lanes))
+        tb_fail($sformatf(
+                "lane %0d power-down is %0d with %0d lanes active",
+                l,
+                lane_pd_now[l],
+                reasm.active_lanes
+                ));
+    $display("checked %0d events (%0d truncated), %0d streams, %0d data blocks, %0d hits",
+             sb.events_checked, sb.truncated_events, sb.streams_checked, sb.blocks_checked,
+             sb.hits_checked);
+  endtask
+
+  // EMPTY EVENT AND ITS LATENCY
+  task automatic measure_empty_latency(string label);
+    int first_block;
+    longint latency;
+    wait_cycles(100);
+    first_block = sb.blocks.size();
+    sb.gen.push_empty(1);
+    send_trigger('hA5);
+    wait_cmds();
+    while (sb.blocks.size() == first_block) begin
+      @(negedge i_clk);
+      if (cycle - sb.accepted[$].cmd_cycle > 1000) tb_fail("empty event never left");
+    end
+    latency = sb.block_cycle[first_block] - sb.accepted[$].cmd_cycle;
+    $display("empty-event latency at %s: %0d cycles", label, latency);
+    if (latency > 64) tb_fail($sformatf("empty-event latency %0d cycles at %s", latency, label));
+    drain();
+  endtask
+
+  task automatic test_empty_event();
+    measure_empty_latency("one lane");
+    reg_write(ADDR_LANES, 2);
+    sb.gen.push_empty(1);
+    send_trigger('h01);
+    drain();
+    measure_empty_latency("four lanes");
+    finish_checks();
+    foreach (sb.stream_events[s])
+      if (sb.event_regions[sb.stream_first[s]] != 0) tb_fail("empty event decoded with regions");
+  endtask
+
+  // PAYLOAD ENDING ON A BLOCK BOUNDARY
+  function automatic int model_bits(sby_tb_format_t fmt, int tag, sby_tb_hit_set hits);
+    sby_tb_region_t regions[$];
+    hits.to_regions(regions);
+    sby_enc_stream_begin(int'(fmt.tree), int'(fmt.tot_en), int'(fmt.chipid_en), int'(fmt.chip_id),
+                         0);
+    sby_enc_event_begin(tag);
+    foreach (regions[i])
+    sby_enc_region(regions[i].ccol, regions[i].qrow, regions[i].hitmap, regions[i].tot);
+    void'(sby_enc_event_end(0));
+    void'(sby_enc_stream_end());
+    return sby_enc_stream_bits();
+  endfunction
+
+  task automatic send_boundary_event(sby_tb_format_t fmt, int min_blocks, ref int streams[$]);
+    int payload = fmt.chipid_en ? 61 : 63;
+    int bits;
+    int tag;
+    sby_tb_hit_set hits;
+    for (int attempt = 0; attempt < 100_000; attempt++) begin
+      hits = new();
+      tag  = test_rng.below(256);
+      for (int r = 0; r < 1 + test_rng.below(4 * min_blocks); r++)
+      merge(hits, region_set(1 + test_rng.below(48), test_rng.below(192), 1));
+      bits = model_bits(fmt, tag, hits);
+      if (bits % payload == 0 && bits >= min_blocks * payload) break;
+    end
+    if (bits % payload != 0) tb_fail("no hit set found for a payload boundary");
+    $display("boundary event: %0d payload bits, %0d blocks (%s)", bits, bits / payload, fmt_str(fmt
+             ));
+    streams.push_back(sb.accepted.size());
+    sb.gen.push_directed(hits);
+    send_trigger(tag);
+    drain();
+  endtask
+
+  task automatic test_boundary_63();
+    int boundary_events[$];
+    sby_tb_format_t fmt;
+    fmt = RESET_FORMAT;
+    send_boundary_event(fmt, 2, boundary_events);
+    sb.gen.push_directed(region_set(7, 3, 2));
+    send_trigger('h11);
+    drain();
+    send_boundary_event(fmt, 3, boundary_events);
+    fmt.tree = 1;
+    reg_write(ADDR_FORMAT, 32'(fmt[4:0]));
+    send_boundary_event(fmt, 2, boundary_events);
+    fmt.chipid_en = 1;
+    fmt.chip_id   = 2;
+    reg_write(ADDR_FORMAT, 32'(fmt[4:0]));
+    send_boundary_event(fmt, 2, boundary_events);
+    finish_checks();
+    foreach (boundary_events[i]) begin
+      int s = -1;
+      foreach (sb.stream_first[k]) if (sb.stream_first[k] == boundary_events[i]) s = k;
+      if (s < 0 || sb.stream_events[s] != 1) tb_fail("boundary event not alone in its stream");
+      if (sb.stream_bits[s] % (i == 3 ? 61 : 63) != 0 ||
+          sb.stream_blocks[s] != sb.stream_bits[s] / (i == 3 ? 61 : 63))
+        tb_fail(
+            $sformatf(
+            "boundary stream %0d: %0d bits in %0d blocks", s, sb.stream_bits[s], sb.stream_blocks[s]
+            ));
+    end
+  endtask
+
+  // FULL QUARTER ROW
+  task automatic test_full_region();
+    sby_tb_hit_set hits;
+    for (int mode = 0; mode < 2; mode++) begin
+      reg_write(ADDR_FORMAT, mode == 0 ? 'h02 : 'h03);
+      hits = new();
+      hits.add_region(17, 100, 'hFFFF, {test_rng.next(), test_rng.next()});
+      sb.gen.push_directed(hits);
+      send_trigger('h30 + mode);
+      drain();
+      hits = new();
+      hits.add_region(1, 0, 'hFFFF, {test_rng.next(), test_rng.next()});
+      hits.add_region(1, 1, 'hFFFF, {test_rng.next(), test_rng.next()});
+      hits.add_region(48, 191, 'hFFFF, {test_rng.next(), test_rng.next()});
+      hits.add_region(24, 50, 'hFFFF, 64'hFFFF_FFFF_FFFF_FFFF);
+      hits.add_region(25, 50, 'hFFFF, 64'h0);
+      sb.gen.push_directed(hits);
+      send_trigger('h40 + mode);
+      drain();
+    end
+    reg_write(ADDR_FORMAT, 'h01);
+    sb.gen.push_directed(hits);
+    send_trigger('h50);
+    drain();
+    finish_checks();
+  endtask
+
+  // CHIP ID WITH A MULTI-BLOCK EVENT
+  task automatic test_chipid_multiblock();
+    int formats[3] = '{'h16, 'h1F, 'h0E};
+    int multi = 0;
+    foreach (formats[f]) begin
+      reg_write(ADDR_FORMAT, formats[f]);
+      for (int i = 0; i < 3; i++) begin
+        sb.gen.push_directed(sb.gen.random_hits(2e-4 * (i + 1)));
+        send_trigger(test_rng.below(256));
+        drain();
+      end
+    end
+    finish_checks();
+    foreach (sb.stream_blocks[s]) if (sb.stream_blocks[s] >= 3) multi++;
+    if (multi < 6) tb_fail($sformatf("only %0d multi-block streams", multi));
+  endtask
+
+  // 64 TRIGGERS IN FLIGHT
+  task automatic test_burst_64();
+    int first;
+    ser_hold = 1;
+    sb.gen.push_directed(sb.gen.random_hits(1e-2));
+    for (int i = 1; i < 65; i++) sb.gen.push_directed(sb.gen.random_hits(1e-4));
+    first = sb.trigger_outcome.size();
+    for (int i = 0; i < 65; i++) send_trigger(i);
+    wait_cmds();
+    if (sb.trigger_outcome.size() != first + 65) tb_fail("not every trigger was decoded");
+    for (int i = 0; i < 64; i++)
+      if (sb.trigger_outcome[first+i] != 1)
+        tb_fail($sformatf("trigger %0d of the burst was refused", i));
+    if (sb.trigger_outcome[first+64] != 0) tb_fail("65th trigger accepted with 64 in flight");
+    sb.gen.directed.delete();
+    wait_cycles(200);
+    ser_hold = 0;
+    reg_expect(ADDR_TRIG_REFUSED, 1, "TRIG_REFUSED");
+    drain();
+    reg_expect(ADDR_TRIG_ACCEPTED, 64, "TRIG_ACCEPTED");
+    finish_checks();
+  endtask
+
+  // REGISTERS
+  task automatic write_expect(int addr, int data, int expected);
+    reg_write(addr, data);
+    reg_expect(addr, expected, $sformatf("after writing 0x%04h", data));
+  endtask
+
+  task automatic test_regs();
+    int reset_values[int];
+    int unmapped[] = '{'h08, 'h0F, 'h1B, 'h1E, 'h20, 'h7F, 'h80, 'hFF};
+    int data;
+    int burst[] = '{'h00, 'h01, 'h02, 'h03, 'h04, 'h05, 'h06, 'h07, 'h1F, 'h1A};
+
+    // Reset values
+    reset_values = '{
+        'h00: 'h0002,
+        'h01: 0,
+        'h02: 16,
+        'h03: 0,
+        'h04: 32,
+        'h05: 192,
+        'h06: 8,
+        'h07: 1,
+        'h10: 0,
+        'h11: 0,
+        'h12: 0,
+        'h13: 0,
+        'h14: 0,
+        'h15: 0,
+        'h16: 0,
+        'h17: 0,
+        'h18: 0,
+        'h19: 0,
+        'h1A: 1,
+        'h1F: 'h5B01
+    };
+    foreach (reset_values[a]) reg_expect(a, reset_values[a], "after reset");
+    foreach (unmapped[i]) reg_expect(unmapped[i], 0, "unmapped");
+
+    // Configuration fields and clamping
+    write_expect(ADDR_FORMAT, 'h1F, 'h1F);
+    write_expect(ADDR_FORMAT, 'h0A, 'h0A);
+    write_expect(ADDR_FORMAT, 'h02, 'h02);
+    write_expect(ADDR_LANES, 1, 1);
+    write_expect(ADDR_LANES, 3, 2);
+    write_expect(ADDR_LANES, 2, 2);
+    write_expect(ADDR_LANES, 0, 0);
+    write_expect(ADDR_EVENTS_PER_STREAM, 0, 1);
+    write_expect(ADDR_EVENTS_PER_STREAM, 7, 7);
+    write_expect(ADDR_EVENTS_PER_STREAM, 17, 16);
+    write_expect(ADDR_EVENTS_PER_STREAM, 31, 16);
+    write_expect(ADDR_EVENTS_PER_STREAM, 16, 16);
+    write_expect(ADDR_HIT_LIMIT, 'hFFFF, 'hFFFF);
+    write_expect(ADDR_HIT_LIMIT, 'h1234, 'h1234);
+    write_expect(ADDR_HIT_LIMIT, 0, 0);
+    write_expect(ADDR_COL_TIMEOUT, 0, 4);
+    write_expect(ADDR_COL_TIMEOUT, 3, 4);
+    write_expect(ADDR_COL_TIMEOUT, 255, 255);
+    write_expect(ADDR_COL_TIMEOUT, 32, 32);
+    write_expect(ADDR_EOC_WATERMARK, 0, 0);
+    write_expect(ADDR_EOC_WATERMARK, 513, 512);
+    write_expect(ADDR_EOC_WATERMARK, 1023, 512);
+    write_expect(ADDR_EOC_WATERMARK, 192, 192);
+    write_expect(ADDR_SERVICE_PERIOD, 0, 1);
+    write_expect(ADDR_SERVICE_PERIOD, 255, 255);
+    write_expect(ADDR_SERVICE_PERIOD, 8, 8);
+    write_expect(ADDR_POWER, 0, 0);
+    write_expect(ADDR_POWER, 1, 1);
+
+    // Read-only and unmapped writes are ignored
+    write_expect(ADDR_CHIP_ID_CODE, 'h1234, 'h5B01);
+    write_expect(ADDR_IN_FLIGHT, 'h0005, 0);
+    write_expect(ADDR_CHIP_STATUS, 'h0000, 1);
+    write_expect('h08, 'hFFFF, 0);
+
+    // Trigger counter
+    sb.gen.occupancy = 1e-4;
+    send_triggers(5, 3, 20);
+    drain();
+    reg_expect(ADDR_TRIG_ACCEPTED, 5, "TRIG_ACCEPTED");
+    write_expect(ADDR_TRIG_ACCEPTED, 'h0033, 0);
+
+    // Hit limit
+    reg_write(ADDR_HIT_LIMIT, 3);
+    sb.gen.push_directed(region_set(5, 10, 6));
+    send_trigger('hC3);
+    drain();
+    reg_expect(ADDR_HIT_LIMIT_TRUNC, 1, "HIT_LIMIT_TRUNC");
+    reg_write(ADDR_HIT_LIMIT, 0);
+
+    // Read-back queue overflow
+    ser_hold = 1;
+    wait_cycles(8);
+    foreach (burst[i]) cmd_read(burst[i]);
+    wait_cmds();
+    wait_cycles(50);
+    ser_hold = 0;
+    wait_quiet(200);
+    reg_read(ADDR_READBACK_DROPPED, data);
+    $display("read-back burst: %0d of %0d reads dropped", sb.dropped_reads, burst.size());
+    if (sb.dropped_reads == 0) tb_fail("ten reads against held lanes were all answered");
+    if (data != sb.dropped_reads)
+      tb_fail($sformatf("READBACK_DROPPED reads %0d, %0d reads got no block", data, sb.dropped_reads
+              ));
+    sb.allowed_read_drops = sb.dropped_reads;
+    write_expect(ADDR_READBACK_DROPPED, 1, 0);
+
+    // Command error counter saturates
+    for (int i = 0; i < 65540; i++) begin
+      cmd_raw(8'h00);
+      cmd_sync();
+    end
+    wait_cmds();
+    reg_expect(ADDR_CMD_ERRORS, 'hFFFF, "CMD_ERRORS saturated");
+    write_expect(ADDR_CMD_ERRORS, 'h1234, 0);
+
+    // Status stays clean
+    reg_expect(ADDR_SEU_CORRECTED, 0, "SEU_CORRECTED");
+    reg_expect(ADDR_IN_FLIGHT, 0, "IN_FLIGHT");
+    sb.gen.occupancy = 1e-4;
+    send_triggers(3, 3, 10);
+    finish_checks();
+  endtask
+
+  // COMMAND ERRORS
+  task automatic test_cmd_errors();
+    int outcomes;
+    // Before sync every symbol is ignored
+    cmd_reset(4);
+    cmd_trigger('h12);
+    cmd_read(ADDR_CHIP_ID_CODE);
+    cmd_raw(8'h00);
+    cmd_raw(8'h45);
+    cmd_idle(4);
+    wait_cmds();
+    wait_cycles(20);
+    if (cmd_errors != 0) tb_fail("driver model counted errors while unlocked");
+    cmd_sync();
+    reg_expect(ADDR_CMD_ERRORS, 0, "CMD_ERRORS before any error");
+    reg_expect(ADDR_CHIP_STATUS, 1, "CHIP_STATUS locked");
+    reg_expect(ADDR_TRIG_ACCEPTED, 0, "TRIG_ACCEPTED");
+
+    // Invalid symbol, then a trigger that must be ignored
+    cmd_raw(8'h00);
+    cmd_trigger('h21);
+    cmd_sync();
+    reg_expect(ADDR_CMD_ERRORS, 1, "CMD_ERRORS after an invalid symbol");
+
+    // Header where a data symbol is expected
+    cmd_trigger('h22);
+    void'(cmd_symbols.pop_back());
+    cmd_raw(SYM_RD);
+    cmd_nibbles('h16, 2);
+    cmd_sync();
+    reg_expect(ADDR_CMD_ERRORS, 2, "CMD_ERRORS after a cut trigger");
+
+    // Idle inside a command
+    cmd_raw(SYM_WR);
+    cmd_nibbles(ADDR_HIT_LIMIT, 2);
+    cmd_raw(SYM_IDLE);
+    cmd_nibbles('h0005, 4);
+    cmd_sync();
+    reg_expect(ADDR_CMD_ERRORS, 3, "CMD_ERRORS after idle inside a write");
+    reg_expect(ADDR_HIT_LIMIT, 0, "HIT_LIMIT after the cut write");
+
+    // Data symbol where a header is expected
+    cmd_raw(8'h45);
+    cmd_sync();
+    reg_expect(ADDR_CMD_ERRORS, 4, "CMD_ERRORS after a stray data symbol");
+
+    // A command cut by sync locks again at once
+    outcomes = sb.trigger_outcome.size();
+    cmd_raw(SYM_WR);
+    cmd_nibbles(ADDR_HIT_LIMIT, 2);
+    cmd_nibbles('h7, 2);
+    cmd_sync();
+    cmd_trigger('h23);
+    wait_cmds();
+    if (sb.trigger_outcome.size() != outcomes + 1 || sb.trigger_outcome[outcomes] != 1)
+      tb_fail("trigger after a command cut by sync was not accepted");
+    reg_expect(ADDR_CMD_ERRORS, 5, "CMD_ERRORS after a write cut by sync");
+    reg_expect(ADDR_HIT_LIMIT, 0, "HIT_LIMIT after the write cut by sync");
+
+    // Invalid symbol inside a write
+    cmd_raw(SYM_WR);
+    cmd_nibbles(ADDR_SERVICE_PERIOD, 2);
+    cmd_nibbles('h0, 3);
+    cmd_raw(8'hFF);
+    cmd_read(ADDR_SERVICE_PERIOD);
+    cmd_sync();
+    reg_expect(ADDR_SERVICE_PERIOD, 8, "SERVICE_PERIOD after a write with an invalid symbol");
+    reg_expect(ADDR_CMD_ERRORS, cmd_errors, "CMD_ERRORS against the decoder model");
+    if (cmd_errors != 6) tb_fail($sformatf("decoder model counts %0d errors", cmd_errors));
+
+    // Clearing the counter
+    reg_write(ADDR_CMD_ERRORS, 0);
+    reg_expect(ADDR_CMD_ERRORS, 0, "CMD_ERRORS after clearing");
+    send_trigger('h24);
+    finish_checks();
+    if (sb.stream_events.size() == 0) tb_fail("no stream");
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset_mid_traffic();
+    int outcomes;
+    // Four lanes, tree mode, traffic in flight
+    reg_write(ADDR_LANES, 2);
+    reg_write(ADDR_FORMAT, 'h03);
+    sb.gen.occupancy = 1e-3;
+    send_triggers(12, 3, 30);
+    wait_cycles(40);
+
+    // Reset with a trigger straddling its end
+    cmd_reset(3);
+    cmd_reset(1, SYM_TRIG);
+    cmd_nibbles('h77, 2);
+    cmd_idle(10);
+    wait_cmds();
+    if (sb.trigger_outcome.size() != 0) tb_fail("straddling trigger was decoded");
+    cmd_sync();
+    send_trigger('h78);
+    wait_cmds();
+    if (sb.accepted.size() != 1 || sb.accepted[0].itagl != 0)
+      tb_fail("first trigger after reset did not get ITAGL 0");
+    send_triggers(10, 3, 30);
+    wait_cycles(30);
+
+    // Reset with sync in the first cycle after it, then a read and a trigger
+    cmd_reset(5);
+    cmd_sync();
+    cmd_read(ADDR_IN_FLIGHT);
+    send_trigger('h79);
+    wait_cmds();
+    reg_expect(ADDR_FORMAT, 'h0002, "FORMAT after reset");
+    reg_expect(ADDR_LANES, 0, "LANES after reset");
+    outcomes = sb.trigger_outcome.size();
+    if (outcomes != 1 || sb.trigger_outcome[0] != 1) tb_fail("trigger right after reset refused");
+    if (sb.read_value[sb.next_read_id-3] != 0)
+      tb_fail($sformatf("IN_FLIGHT right after reset reads %0d", sb.read_value[sb.next_read_id-3]));
+
+    // ITAG reuse, past one full lap of ITAGLs
+    reg_write(ADDR_LANES, 2);
+    send_triggers(140, 20, 90);
+    finish_checks();
+    if (sb.events_checked < 129) tb_fail("too few triggers accepted to reuse every ITAGL");
+  endtask
+
+  // LAST COLUMN OF EVERY GROUP
+  task automatic test_last_column_hit();
+    sby_tb_hit_set hits;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      hits = new();
+      hits.add_hit(6 * g + 6, test_rng.below(192), test_rng.below(16), test_rng.below(16));
+      sb.gen.push_directed(hits);
+      send_trigger(g);
+      wait_cycles(150);
+      sb.gen.push_directed(region_set(1 + test_rng.below(48), test_rng.below(192), 1));
+      send_trigger('h80 + g);
+      drain();
+    end
+    finish_checks();
+  endtask
+
+  // STALLED COLUMN
+  task automatic test_col_stall();
+    sby_tb_hit_set hits;
+    int event_a;
+    int event_b;
+    int event_c;
+    sby_tb_region_t regions_a[$];
+    sby_tb_region_t regions_b[$];
+
+    reg_write(ADDR_LANES, 2);
+
+    // Beats stop after the first one, for longer than the timeout
+    hits = region_set(10, 10, 6);
+    merge(hits, region_set(11, 40, 3));
+    merge(hits, region_set(12, 0, 2, 5));
+    merge(hits, region_set(30, 100, 2));
+    hits.to_regions(regions_a);
+    event_a = sb.accepted.size();
+    stall_kind = STALL_BEAT;
+    stall_use = event_a;
+    stall_ccol = 10;
+    stall_cycles = 100;
+    sb.gen.push_directed(hits);
+    send_trigger('hA0);
+    wait_cycles(400);
+    drain();
+    reg_expect(ADDR_COL_TIMEOUTS, 1, "COL_TIMEOUTS after a beat stall");
+
+    // More than one lap of ITAGLs
+    sb.gen.occupancy = 1e-3;
+    send_triggers(140, 20, 90);
+    drain();
+    if (sb.accepted.size() < event_a + 130) tb_fail("too few triggers accepted after the stall");
+
+    // Status answer held past the timeout
+    hits = region_set(30, 20, 4);
+    merge(hits, region_set(31, 7, 2));
+    hits.to_regions(regions_b);
+    event_b = sb.accepted.size();
+    stall_kind = STALL_STATUS;
+    stall_use = event_b;
+    stall_ccol = 30;
+    stall_cycles = 80;
+    sb.gen.push_directed(hits);
+    send_trigger('hB0);
+    wait_cycles(300);
+    drain();
+    reg_expect(ADDR_COL_TIMEOUTS, 2, "COL_TIMEOUTS after a status stall");
+
+    // Late status answer within the timeout
+    event_c = sb.accepted.size();
+    stall_use = event_c;
+    stall_ccol = 20;
+    stall_cycles = 20;
+    sb.gen.push_directed(region_set(20, 60, 3));
+    send_trigger('hC0);
+    wait_cycles(200);
+    stall_kind = STALL_NONE;
+    send_triggers(20, 3, 40);
+    drain();
+    reg_expect(ADDR_COL_TIMEOUTS, 2, "COL_TIMEOUTS after a late answer within the timeout");
+    reg_expect(ADDR_COL_ERRORS, 0, "COL_ERRORS");
+    finish_checks(0);
+
+    if (!sb.event_truncated[event_a]) tb_fail("event with the beat stall is not truncated");
+    if (!sb.event_truncated[event_b]) tb_fail("event with the status stall is not truncated");
+    if (sb.event_truncated[event_c]) tb_fail("event with a late answer within timeout truncated");
+    // Columns that did not stall are still read
+    foreach (regions_a[i]) begin
+      bit found = 0;
+      if (regions_a[i].ccol == 10) continue;
+      for (int r = 0; r < sb.event_regions[event_a]; r++) begin
+        sby_tb_region_t region;
+        sby_dec_get_region(event_a, r, region.ccol, region.qrow, region.hitmap, region.tot);
+        if (region.ccol == regions_a[i].ccol && region.qrow == regions_a[i].qrow) found = 1;
+      end
+      if (!found)
+        tb_fail($sformatf(
+                "region ccol %0d qrow %0d missing after the stall of ccol 10",
+                regions_a[i].ccol,
+                regions_a[i].qrow
+                ));
+    end
+    foreach (regions_b[i]) begin
+      bit found = 0;
+      if (regions_b[i].ccol == 30) continue;
+      for (int r = 0; r < sb.event_regions[event_b]; r++) begin
+        sby_tb_region_t region;
+        sby_dec_get_region(event_b, r, region.ccol, region.qrow, region.hitmap, region.tot);
+        if (region.ccol == regions_b[i].ccol && region.qrow == regions_b[i].qrow) found = 1;
+      end
+      if (!found)
+        tb_fail($sformatf(
+                "region ccol %0d qrow %0d missing after the stall of ccol 30",
+                regions_b[i].ccol,
+                regions_b[i].qrow
+                ));
+    end
+  endtask
+
+  // STATUS ANSWERS MEETING BEATS
+  task automatic test_probe_overlap();
+    sby_tb_hit_set hits;
+    for (int pass = 0; pass < 2; pass++) begin
+      col_extra_latency = pass;
+      col_gap_percent   = pass * 10;
+      for (int i = 0; i < 12; i++) begin
+        hits = region_set(1, test_rng.below(180), 3, 2);
+        merge(hits, region_set(2, test_rng.below(180), 3));
+        merge(hits, region_set(4, test_rng.below(180), 4, 3));
+        merge(hits, region_set(13, test_rng.below(180), 2));
+        merge(hits, region_set(15, test_rng.below(180), 2, 4));
+        merge(hits, region_set(44, test_rng.below(180), 3));
+        sb.gen.push_directed(hits);
+        send_trigger(i + 16 * pass);
+      end
+      drain();
+    end
+    col_extra_latency = 0;
+    col_gap_percent   = 0;
+    $display("cycles with status answers and beats in one group: %0d", overlap_cycles);
+    if (overlap_cycles == 0) tb_fail("status answers never met region beats");
+    finish_checks();
+    foreach (sb.event_truncated[e]) if (sb.event_truncated[e]) tb_fail("event truncated");
+  endtask
+
+  // CLEAR IN MID-TRAFFIC
+  task automatic test_clear_mid();
+    int first_after;
+    int delays[] = '{0, 1, 2, 3, 4, 5, 6, 8, 11, 16, 24, 40, 80, 150, 300, 500};
+    sby_tb_hit_set hits;
+    int with_regions = 0;
+
+    // 40 triggers in flight behind held lanes
+    ser_hold = 1;
+    sb.gen.push_directed(sb.gen.random_hits(1e-2));
+    sb.gen.occupancy = 1e-3;
+    send_triggers(40, 3, 6);
+    wait_cycles(300);
+    cmd_clear();
+    wait_cmds();
+    wait_cycles(20);
+    ser_hold = 0;
+    first_after = sb.accepted.size();
+    if (first_after != 40) tb_fail($sformatf("%0d of 40 triggers accepted", first_after));
+    send_triggers(10, 3, 30);
+    drain();
+
+    // Clear inside a long ccol, at several delays after the trigger
+    foreach (delays[i]) begin
+      hits = region_set(7, 0, 192);
+      merge(hits, region_set(8, 3, 20, 3));
+      sb.gen.push_directed(hits);
+      send_trigger('hD0 + i);
+      cmd_idle(delays[i]);
+      cmd_clear();
+      wait_cmds();
+      sb.gen.occupancy = 1e-4;
+      send_triggers(2, 3, 10);
+      drain();
+    end
+    finish_checks(0);
+
+    for (int e = 0; e < 40; e++) begin
+      if (!sb.event_truncated[e]) tb_fail($sformatf("event %0d in flight at the clear kept", e));
+      if (sb.event_regions[e] != 0) with_regions++;
+    end
+    if (with_regions > 1)
+      tb_fail($sformatf("%0d events in flight at the clear kept regions", with_regions));
+    for (int e = 40; e < 50; e++)
+      if (sb.event_truncated[e]) tb_fail($sformatf("event %0d after the clear truncated", e));
+  endtask
+
+  // BACKLOG OF COMPLETE EVENTS
+  task automatic test_backlog_n();
+    int sizes[] = '{4, 16};
+    int first[2];
+    int count = 40;
+    foreach (sizes[n]) begin
+      reg_write(ADDR_EVENTS_PER_STREAM, sizes[n]);
+      ser_hold = 1;
+      first[n] = sb.accepted.size();
+      sb.gen.push_directed(region_set(3, 0, 192));
+      for (int i = 0; i < count; i++)
+      sb.gen.push_directed(region_set(1 + test_rng.below(48), test_rng.below(190), 2));
+      for (int i = 0; i <= count; i++) send_trigger(i);
+      wait_cmds();
+      wait_cycles(2000);
+      ser_hold = 0;
+      drain();
+    end
+    finish_checks();
+    foreach (sizes[n]) begin
+      int last = first[n] + count;
+      foreach (sb.stream_first[s]) begin
+        int from = sb.stream_first[s];
+        int to = from + sb.stream_events[s] - 1;
+        if (to < first[n] || from > last || (from <= first[n] && to >= first[n])) continue;
+        if (to == last) begin
+          if (sb.stream_events[s] > sizes[n]) tb_fail("last backlog stream too long");
+        end else if (sb.stream_events[s] != sizes[n]) begin
+          tb_fail(
+              $sformatf(
+              "backlog stream %0d holds %0d events with N = %0d", s, sb.stream_events[s], sizes[n]
+              ));
+        end
+      end
+    end
+  endtask
+
+  // RANDOM OCCUPANCIES AND FORMATS
+  task automatic test_random_occ();
+    real occupancies[] = '{1e-6, 1e-5, 1e-4, 1e-3, 1e-2};
+    int triggers[] = '{30, 30, 20, 8, 3};
+    int single_sizes[] = '{1, 2, 3, 5, 10};
+    foreach (occupancies[o]) begin
+      for (int mode = 0; mode < 4; mode++) begin
+        sb.gen.occupancy = occupancies[o];
+        if (test_rng.below(3) == 0) sb.gen.cluster_sizes = '{single_sizes[test_rng.below(5)]};
+        else sb.gen.cluster_sizes = '{1, 2, 3, 5, 10};
+        reg_write(ADDR_FORMAT, (mode & 1) | ((mode >> 1) == 0 ? 2 : 0) | (test_rng.below(4
+                  ) == 0 ? 'h04 : 0) | (test_rng.below(4) << 3));
+        reg_write(ADDR_LANES, test_rng.below(3));
+        reg_write(ADDR_EVENTS_PER_STREAM, 1 + test_rng.below(16));
+        ser_stall_percent = test_rng.below(2) * 20;
+        col_extra_latency = test_rng.below(3);
+        col_gap_percent   = test_rng.below(2) * 10;
+        send_triggers(triggers[o], 3, o < 3 ? 120 : 400);
+      end
+    end
+    drain();
+    finish_checks();
+  endtask
+
+  // LONG FIXED-SEED REGRESSION
+  task automatic test_regression();
+    reg_write(ADDR_LANES, 2);
+    sb.gen.occupancy = 1e-3;
+    for (int block = 0; block < 8; block++) begin
+      reg_write(ADDR_FORMAT, 'h02 | (block & 1));
+      send_triggers(50, 3, 110);
+    end
+    finish_checks();
+    $display("regression: %0d hits reproduced by the C decoder", sb.hits_checked);
+    if (sb.hits_checked < 20_000) tb_fail($sformatf("only %0d hits", sb.hits_checked));
+  endtask
+
+  // FORMAT WRITES WHILE A BACKLOG WAITS
+  task automatic test_format_backlog();
+    int formats[] = '{'h03, 'h17, 'h0E, 'h02};
+    reg_write(ADDR_EVENTS_PER_STREAM, 1);
+    sb.gen.occupancy = 1e-3;
+    send_triggers(32, 3, 8);
+    foreach (formats[i]) begin
+      wait_cycles(400);
+      reg_write(ADDR_FORMAT, formats[i]);
+      reg_write(ADDR_HIT_LIMIT, (i % 2 == 0) ? 40 : 0);
+    end
+    send_triggers(8, 3, 8);
+    drain();
+    finish_checks();
+    foreach (sb.stream_events[s])
+      if (sb.stream_events[s] != 1)
+        tb_fail($sformatf("stream %0d holds %0d events with N = 1", s, sb.stream_events[s]));
+    if (reasm.markers_seen < formats.size())
+      tb_fail($sformatf(
+              "%0d format markers for %0d format writes", reasm.markers_seen, formats.size()));
+  endtask
+
+  // LANE-COUNT CHANGES WHILE A BACKLOG WAITS
+  task automatic test_lane_change();
+    int codes[] = '{2, 0, 2, 1, 0, 1, 2};
+    reg_write(ADDR_LANES, 2);
+    sb.gen.occupancy = 1e-4;
+    send_triggers(4, 3, 30);
+    ser_stall_percent = 30;
+    foreach (codes[i]) begin
+      ser_hold = 1;
+      sb.gen.push_directed(region_set(2 + i, 0, 120));
+      send_triggers(30, 3, 4);
+      reg_write(ADDR_LANES, codes[i]);
+      send_triggers(30, 3, 4);
+      wait_cycles(300);
+      ser_hold = 0;
+      wait_quiet(200);
+    end
+    drain();
+    finish_checks();
+    if (reasm.markers_seen < codes.size() - 1) tb_fail("lane-count changes sent too few markers");
+  endtask
+
+  // COLUMN BUS ERRORS
+  task automatic test_col_errors();
+    sby_tb_hit_set hits;
+    int error_events[$];
+    int sizes[$];
+    int counts[$];
+    int count;
+    int previous = 0;
+    string summary = "";
+    sby_tb_beat_error_e kinds[] = '{
+        BEAT_ERROR_SECOND_COLUMN,
+        BEAT_ERROR_REPEAT_QROW,
+        BEAT_ERROR_WRONG_ITAG
+    };
+    sby_tb_region_t regions[$];
+    foreach (kinds[k]) begin
+      hits = region_set(8 + k * 6, 10, 5, 3);
+      merge(hits, region_set(25, 0, 2));
+      hits.to_regions(regions);
+      sizes.push_back(regions.size());
+      beat_error_kind = kinds[k];
+      beat_error_use  = sb.accepted.size();
+      error_events.push_back(beat_error_use);
+      sb.gen.push_directed(hits);
+      send_trigger('hE0 + k);
+      drain();
+      reg_read(ADDR_COL_ERRORS, count);
+      counts.push_back(count - previous);
+      previous = count;
+    end
+    beat_error_use   = -1;
+    sb.gen.occupancy = 1e-4;
+    send_triggers(10, 3, 30);
+    drain();
+    reg_expect(ADDR_COL_TIMEOUTS, 0, "COL_TIMEOUTS");
+    finish_checks(0);
+    foreach (error_events[i]) begin
+      summary = {
+        summary,
+        $sformatf(
+            " [%s: COL_ERRORS +%0d, truncated %0d, %0d of %0d regions]",
+            kinds[i].name(),
+            counts[i],
+            sb.event_truncated[error_events[i]],
+            sb.event_regions[error_events[i]],
+            sizes[i]
+        )
+      };
+    end
+    $display("bus errors:%s", summary);
+    foreach (error_events[i])
+      if (counts[i] != 1 || !sb.event_truncated[error_events[i]] ||
+          sb.event_regions[error_events[i]] != sizes[i])
+        tb_fail($sformatf(
+                "one bus error each, expected COL_ERRORS +1, truncated, every region:%s", summary));
+  endtask
+
+  // END-OF-COLUMN BUFFER OVERFLOW
+  task automatic test_eoc_overflow();
+    sby_tb_hit_set hits;
+    int overflows;
+    reg_write(ADDR_EOC_WATERMARK, 0);
+    ser_hold = 1;
+    for (int i = 0; i < 3; i++) begin
+      hits = region_set(1, 0, 192);
+      merge(hits, region_set(2, 0, 192));
+      merge(hits, region_set(3 + i, 0, 192));
+      merge(hits, region_set(30, 0, 20));
+      sb.gen.push_directed(hits);
+      send_trigger('hF0 + i);
+    end
+    wait_cmds();
+    wait_cycles(3000);
+    ser_hold = 0;
+    drain();
+    reg_read(ADDR_EOC_OVERFLOW, overflows);
+    $display("EOC_OVERFLOW reads %0d", overflows);
+    if (overflows == 0) tb_fail("576 regions in one group did not overflow its buffer");
+    reg_write(ADDR_EOC_WATERMARK, 192);
+    sb.gen.occupancy = 1e-3;
+    send_triggers(10, 3, 30);
+    finish_checks(0);
+    if (!sb.event_truncated[0]) tb_fail("event with 576 regions in one group not truncated");
+  endtask
+
+  // PAYLOAD UTILIZATION AT SATURATION
+  task automatic test_utilization();
+    longint window_start[2];
+    longint window_end[2];
+    longint taken[2];
+    longint payload[2];
+    int block;
+    int payload_width;
+    int last_bits;
+    real ratio;
+    string mode_name;
+    reg_write(ADDR_LANES, 2);
+    sb.gen.occupancy = 1e-3;
+    for (int mode = 0; mode < 2; mode++) begin
+      reg_write(ADDR_FORMAT, 'h02 | mode);
+      for (int i = 0; i < 3000; i++) begin
+        send_trigger(test_rng.below(256));
+        while (cmd_symbols.size() > 3) @(negedge i_clk);
+        if (i == 300) begin
+          window_start[mode] = cycle;
+          taken[mode] = blocks_taken;
+        end
+      end
+      wait_cmds();
+      window_end[mode] = cycle;
+      taken[mode] = blocks_taken - taken[mode];
+      drain();
+    end
+    finish_checks();
+
+    // Payload bits of the data blocks taken inside each window
+    payload = '{0, 0};
+    block   = 0;
+    foreach (sb.stream_blocks[s]) begin
+      payload_width = sb.block_format[block].chipid_en ? 61 : 63;
+      last_bits = sb.stream_bits[s] - (sb.stream_blocks[s] - 1) * payload_width;
+      for (int b = 0; b < sb.stream_blocks[s]; b++) begin
+        for (int mode = 0; mode < 2; mode++)
+        if (sb.block_cycle[block+b] >= window_start[mode] &&
+              sb.block_cycle[block+b] < window_end[mode])
+          payload[mode] += longint'((b == sb.stream_blocks[s] - 1) ? last_bits : payload_width);
+      end
+      block += sb.stream_blocks[s];
+    end
+    for (int mode = 0; mode < 2; mode++) begin
+      ratio = real'(payload[mode]) / (64.0 * real'(taken[mode]));
+      mode_name = (mode == 1) ? "binary tree" : "plain";
+      $display("payload utilization, four lanes, 1e-3, %s: %0.1f %% (%0d bits in %0d blocks)",
+               mode_name, 100.0 * ratio, payload[mode], taken[mode]);
+      if (ratio < 0.90)
+        tb_fail($sformatf(
+                "payload utilization %0.1f %% in %s mode, at least 90 %% required",
+                100.0 * ratio,
+                mode ? "tree" : "plain"
+                ));
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    longint limit;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "empty_event";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if ($value$plusargs("MAX_CYCLES=%d", limit)) max_cycles = limit;
+    test_rng = new(seed);
+    timing_rng.reseed(seed * 31 + 7);
+    sb.gen.rng.reseed(seed * 7919 + 13);
+
+    cmd_reset(8);
+    cmd_sync();
+    wait_cmds();
+    case (test_name)
+      "empty_event": test_empty_event();
+      "boundary_63": test_boundary_63();
+      "full_region": test_full_region();
+      "chipid_multiblock": test_chipid_multiblock();
+      "burst_64": test_burst_64();
+      "regs": test_regs();
+      "cmd_errors": test_cmd_errors();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "last_column_hit": test_last_column_hit();
+      "col_stall": test_col_stall();
+      "probe_overlap": test_probe_overlap();
+      "clear_mid": test_clear_mid();
+      "backlog_n": test_backlog_n();
+      "random_occ": test_random_occ();
+      "regression": test_regression();
+      "format_backlog": test_format_backlog();
+      "lane_change": test_lane_change();
+      "col_errors": test_col_errors();
+      "eoc_overflow": test_eoc_overflow();
+      "utilization": test_utilization();
+      default: tb_fail("unknown test");
+    endcase
+    $display("TEST %s PASS", test_name);
+    $finish;
+  end
+endmodule
