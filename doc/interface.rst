@@ -415,8 +415,8 @@ Registers
 Addresses are 8 bits and data 16 bits. Configuration registers are
 triplicated and voted. For a numeric register the whole 16-bit word written
 is compared with the legal range, and a value outside it stores the nearest
-legal value (0x0101 written to EVENTS_PER_STREAM stores 16, 3 written to
-LANES stores 2). Bits outside the fields of FORMAT and POWER are ignored.
+legal value (0x0101 written to EVENTS_PER_STREAM stores 16, and any value
+above 2 written to LANES stores 2). Bits outside the fields of FORMAT and POWER are ignored.
 Read-back shows the stored value. Reads of an
 unmapped address return 0. Writes to an unmapped or read-only address are
 ignored. Counters are 16 bits, saturate at ``16'hFFFF`` and are cleared by a
@@ -589,9 +589,11 @@ Triggers accepted after the clear are read out normally.
 Reset
 -----
 
-``i_rst_n`` resets all state. While it is low: no lane is valid, no column
-request or trigger strobe is given, ``o_mat_clear`` is high, every clock
-branch is enabled (the reset is synchronous), and no input is acted on.
+``i_rst_n`` resets all state. Because the reset is synchronous, registered
+outputs take their reset values at the first clock edge with ``i_rst_n``
+low. From then on, while it is low: no lane is valid, no column request or
+trigger strobe is given, every clock branch is enabled, and no input is
+acted on. ``o_mat_clear`` is high in every cycle with ``i_rst_n`` low.
 After reset the decoder is unlocked, no trigger is in flight, the registers
 hold their reset values, lane 0 is active and presents idle blocks from the
 first cycle after reset, and lanes 1 to 3 are powered down. A command whose
