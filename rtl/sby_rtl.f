@@ -22,4 +22,5 @@ rtl/sby_block_splitter.sv
 rtl/sby_lane_distributor.sv
 rtl/sby_lane_framer.sv
 rtl/sby_power_ctrl.sv
+rtl/sby_skid_buffer.sv
 rtl/sby_top.sv

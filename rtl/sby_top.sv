@@ -98,6 +98,20 @@ module sby_top
   logic block_ready;
   sby_block_t block;
 
+  // SKID BUFFERS
+  logic enc_in_valid;
+  logic enc_in_ready;
+  sby_beat_t enc_in_beat;
+  logic asm_in_valid;
+  logic asm_in_ready;
+  sby_beat_t asm_in_beat;
+  logic split_in_valid;
+  logic split_in_ready;
+  sby_chunk_t split_in_chunk;
+  logic dist_in_valid;
+  logic dist_in_ready;
+  sby_block_t dist_in_block;
+
   // LANES
   logic [NUM_LANES-1:0] fr_valid;
   logic [NUM_LANES-1:0][BLOCK_W-1:0] fr_data;
@@ -250,15 +264,30 @@ module sby_top
   // The encoder and the ToT packer share one branch.
   logic enc_clk_req;
   logic pack_clk_req;
+  logic enc_skid_clk_req;
 
-  assign clk_req[BR_ENCODE] = enc_clk_req | pack_clk_req;
+  assign clk_req[BR_ENCODE] = enc_clk_req | pack_clk_req | enc_skid_clk_req;
+
+  sby_skid_buffer #(
+    .T (sby_beat_t)
+  ) u_enc_skid (
+    .i_clk     (gclk[BR_ENCODE]),
+    .i_rst_n   (i_rst_n),
+    .i_valid   (build_valid),
+    .i_data    (build_beat),
+    .o_ready   (build_ready),
+    .o_valid   (enc_in_valid),
+    .o_data    (enc_in_beat),
+    .i_ready   (enc_in_ready),
+    .o_clk_req (enc_skid_clk_req)
+  );
 
   sby_hitmap_encoder u_hitmap_encoder (
     .i_clk     (gclk[BR_ENCODE]),
     .i_rst_n   (i_rst_n),
-    .i_valid   (build_valid),
-    .i_beat    (build_beat),
-    .o_ready   (build_ready),
+    .i_valid   (enc_in_valid),
+    .i_beat    (enc_in_beat),
+    .o_ready   (enc_in_ready),
     .o_valid   (enc_valid),
     .o_beat    (enc_beat),
     .i_ready   (enc_ready),
@@ -279,39 +308,96 @@ module sby_top
   );
 
   // STREAM ASSEMBLER
-  sby_stream_assembler u_stream_assembler (
+  logic asm_clk_req;
+  logic asm_skid_clk_req;
+
+  assign clk_req[BR_ASSEMBLER] = asm_clk_req | asm_skid_clk_req;
+
+  sby_skid_buffer #(
+    .T (sby_beat_t)
+  ) u_asm_skid (
     .i_clk     (gclk[BR_ASSEMBLER]),
     .i_rst_n   (i_rst_n),
     .i_valid   (pack_valid),
-    .i_beat    (pack_beat),
+    .i_data    (pack_beat),
     .o_ready   (pack_ready),
+    .o_valid   (asm_in_valid),
+    .o_data    (asm_in_beat),
+    .i_ready   (asm_in_ready),
+    .o_clk_req (asm_skid_clk_req)
+  );
+
+  sby_stream_assembler u_stream_assembler (
+    .i_clk     (gclk[BR_ASSEMBLER]),
+    .i_rst_n   (i_rst_n),
+    .i_valid   (asm_in_valid),
+    .i_beat    (asm_in_beat),
+    .o_ready   (asm_in_ready),
     .o_valid   (chunk_valid),
     .o_chunk   (chunk),
     .i_ready   (chunk_ready),
-    .o_clk_req (clk_req[BR_ASSEMBLER])
+    .o_clk_req (asm_clk_req)
   );
 
   // BLOCK SPLITTER
-  sby_block_splitter u_block_splitter (
+  logic split_clk_req;
+  logic split_skid_clk_req;
+
+  assign clk_req[BR_SPLITTER] = split_clk_req | split_skid_clk_req;
+
+  sby_skid_buffer #(
+    .T (sby_chunk_t)
+  ) u_split_skid (
     .i_clk     (gclk[BR_SPLITTER]),
     .i_rst_n   (i_rst_n),
     .i_valid   (chunk_valid),
-    .i_chunk   (chunk),
+    .i_data    (chunk),
     .o_ready   (chunk_ready),
+    .o_valid   (split_in_valid),
+    .o_data    (split_in_chunk),
+    .i_ready   (split_in_ready),
+    .o_clk_req (split_skid_clk_req)
+  );
+
+  sby_block_splitter u_block_splitter (
+    .i_clk     (gclk[BR_SPLITTER]),
+    .i_rst_n   (i_rst_n),
+    .i_valid   (split_in_valid),
+    .i_chunk   (split_in_chunk),
+    .o_ready   (split_in_ready),
     .o_valid   (block_valid),
     .o_block   (block),
     .i_ready   (block_ready),
-    .o_clk_req (clk_req[BR_SPLITTER])
+    .o_clk_req (split_clk_req)
   );
 
   // LANE DISTRIBUTOR
+  logic dist_clk_req;
+  logic dist_skid_clk_req;
+
+  assign clk_req[BR_DISTRIB] = dist_clk_req | dist_skid_clk_req;
+
+  sby_skid_buffer #(
+    .T (sby_block_t)
+  ) u_dist_skid (
+    .i_clk     (gclk[BR_DISTRIB]),
+    .i_rst_n   (i_rst_n),
+    .i_valid   (block_valid),
+    .i_data    (block),
+    .o_ready   (block_ready),
+    .o_valid   (dist_in_valid),
+    .o_data    (dist_in_block),
+    .i_ready   (dist_in_ready),
+    .o_clk_req (dist_skid_clk_req)
+  );
+
   sby_lane_distributor u_lane_distributor (
     .i_clk            (gclk[BR_DISTRIB]),
     .i_rst_n          (i_rst_n),
     .i_service_period (cfg.service_period),
-    .i_valid          (block_valid),
-    .i_block          (block),
-    .o_ready          (block_ready),
+    .i_valid          (dist_in_valid),
+    .i_block          (dist_in_block),
+    .o_ready          (dist_in_ready),
     .i_rb_valid       (rb_valid),
     .i_rb             (rb),
     .o_rb_full        (rb_full),
@@ -321,7 +407,7 @@ module sby_top
     .i_fr_ready       (fr_ready),
     .i_fr_empty       (fr_empty),
     .o_lane_pd        (lane_pd),
-    .o_clk_req        (clk_req[BR_DISTRIB])
+    .o_clk_req        (dist_clk_req)
   );
 
   // LANE FRAMERS

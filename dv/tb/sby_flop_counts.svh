@@ -19,10 +19,10 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
     1790,  // EOC 6
     1790,  // EOC 7
     2889,  // BUILDER
-    1760,  // ENCODE
-    2273,  // ASSEMBLER
-    74,  // SPLITTER
-    136,  // DISTRIB
+    3520,  // ENCODE
+    4033,  // ASSEMBLER
+    232,  // SPLITTER
+    284,  // DISTRIB
     132,  // FRAMER 0
     132,  // FRAMER 1
     132,  // FRAMER 2
@@ -34,4 +34,4 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 36;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 25593;
+localparam int unsigned SBY_TOTAL_FLOPS = 29419;
