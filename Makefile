@@ -11,7 +11,7 @@ SIM_FLAGS := --binary --assert --timing -j 0 -Wno-fatal --x-assign unique --x-in
 	-CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler
 
-.PHONY: all lint elab test test-model builds build-top test-list mutants formal synth flop-counts clean
+.PHONY: all lint elab test test-model builds build-top test-list mutants formal synth flop-counts unit-timing coverage clean
 
 all: lint elab test
 
@@ -80,6 +80,13 @@ synth:
 
 flop-counts:
 	python3 syn/flop_counts.py
+
+unit-timing:
+	./syn/unit_timing.sh
+
+# COVERAGE
+coverage:
+	bash dv/coverage/run_coverage.sh
 
 # FORMAL
 formal:
