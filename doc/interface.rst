@@ -207,7 +207,9 @@ Triggers and ITAGs
 
 The block holds up to 64 triggers in flight. ITAGs are handed out in a ring
 in trigger order, starting at ITAGL 0 after reset, and retired in the same
-order once the event has left the event builder. A trigger that arrives with
+order once the event has left the event builder. A trigger whose last symbol
+is in cycle t is decided in cycle t + 1, against the triggers in flight in
+that cycle. A trigger that arrives with
 64 in flight is refused: ``TRIG_REFUSED`` counts it, no strobe is given and
 it produces no event. A retirement in the same cycle does not rescue it. Every
 accepted trigger produces exactly one event, in trigger order. ``TRIG_ACCEPTED``
@@ -293,7 +295,9 @@ format is the registers' reset values, and no marker is sent for it.
 Read-back. A register read produces one read-back block. Read-back blocks
 join the dealt sequence through a queue of four. While data blocks wait, at
 most one read-back block is sent per ``SERVICE_PERIOD`` data blocks. When no
-data waits, a read-back block is sent at once. The count of data blocks
+data waits, a read-back block is sent at once. Each lane's framer holds up
+to two blocks, and a block is dealt to a lane only when its framer has room.
+The count of data blocks
 since the last read-back block starts at zero after reset, so under a
 continuous backlog the first read-back block waits for ``SERVICE_PERIOD``
 data blocks. Read-back blocks that wait across a format change go after the
@@ -542,6 +546,8 @@ Timing of register access:
   symbol.
 * A counter write and an increment in the same cycle leave the counter at
   zero: the write wins and that increment is lost.
+* A counter counts its cause within three cycles of the cause at the ports.
+  The exact cycle is not specified.
 * The event builder takes a snapshot of FORMAT, LANES, EVENTS_PER_STREAM and
   HIT_LIMIT when it admits the first event of a stream. A write therefore
   takes effect at the first stream admitted after it, and never splits a

@@ -49,6 +49,7 @@ module sby_tb_matrix (
     o_col_beat_tot = '0;
     o_col_beat_last = '0;
     foreach (hold_until[c]) hold_until[c] = 0;
+    foreach (beat_cycle[c]) beat_cycle[c] = -1;
     foreach (last_status_due[c]) last_status_due[c] = 0;
   end
 
@@ -118,6 +119,9 @@ module sby_tb_matrix (
     logic [47:0] beat_last;
     sby_tb_drain drain;
     sby_tb_region_t region;
+    sby_tb_trigger beat_use[NUM_CCOL];
+    int stray;
+    int column;
     stat_valid = '0;
     stat_hits = '0;
     stat_itag = '0;
@@ -150,6 +154,8 @@ module sby_tb_matrix (
             !drain.use_of.cause_column_error)
           inject_beat_error(c, drain, region, beat_valid, beat_itag, beat_qrow, beat_hitmap,
                             beat_tot, beat_last);
+        beat_use[c]   = drain.use_of;
+        beat_cycle[c] = cycle;
         drain.beats_sent++;
         drain.last_activity = cycle;
         drain.next_due = cycle + 1;
@@ -159,6 +165,25 @@ module sby_tb_matrix (
         if (beat_last[c]) void'(drains[c].pop_front());
       end
     end
+
+    // Stray copy of the group's beat on another column, at a chosen cycle
+    if (stray_beat_cycle == cycle) begin
+      stray = stray_beat_ccol - 1;
+      for (int k = 0; k < CCOL_PER_GROUP; k++) begin
+        column = (stray / CCOL_PER_GROUP) * CCOL_PER_GROUP + k;
+        if (column != stray && beat_valid[column] && !beat_valid[stray]) begin
+          beat_valid[stray] = 1'b1;
+          beat_itag[stray] = beat_itag[column];
+          beat_qrow[stray] = beat_qrow[column];
+          beat_hitmap[stray] = beat_hitmap[column];
+          beat_tot[stray] = beat_tot[column];
+          beat_last[stray] = 1'b0;
+          beat_use[column].cause_column_error = 1;
+          stray_beat_sent = cycle;
+        end
+      end
+    end
+
     for (int g = 0; g < NUM_GROUPS; g++)
     if (stat_valid[g*CCOL_PER_GROUP+:CCOL_PER_GROUP] != 0 &&
         beat_valid[g*CCOL_PER_GROUP+:CCOL_PER_GROUP] != 0)
@@ -230,6 +255,8 @@ module sby_tb_matrix (
         if (stall_kind == STALL_STATUS && use_of[itagl].index == stall_use &&
             column == stall_ccol - 1)
           hold_until[column] = cycle + longint'(2 + stall_cycles);
+        if (use_of[itagl].index == hold_status_use && column == hold_status_ccol - 1)
+          hold_until[column] = hold_status_until;
       end
     end
 

@@ -153,6 +153,20 @@ package sby_tb_pkg;
   int stall_cycles = 0;
   int beat_error_use = -1;  // trigger index with one bus error, at the second beat of a read
   sby_tb_beat_error_e beat_error_kind = BEAT_ERROR_NONE;
+  int stray_beat_ccol = 0;  // gets a copy of its group's beat in stray_beat_cycle
+  longint stray_beat_cycle = -1;
+  longint stray_beat_sent = -1;  // cycle the copy went out
+  int hold_status_use = -1;  // trigger index whose status answer on hold_status_ccol waits
+  int hold_status_ccol = 0;
+  longint hold_status_until = 0;  // first cycle the held answer may be seen
+  longint beat_cycle[NUM_CCOL];  // last cycle with a region beat, per column
+
+  // CLOCK-ENABLED FLOPS
+  `include "sby_flop_counts.svh"
+  longint power_from = -1;  // first sampled cycle
+  longint power_to = -1;  // first cycle past the window
+  longint power_cycles = 0;
+  longint branch_on_cycles[$size(SBY_BRANCH_FLOPS)];
 
   // COMMAND SYMBOLS WAITING FOR THE DRIVER
   byte cmd_symbols[$];

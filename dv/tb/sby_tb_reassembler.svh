@@ -6,6 +6,9 @@ class sby_tb_reassembler;
   int markers_seen;
   int readbacks_seen;
   int data_seen;
+  int data_since_readback;  // data blocks dealt since the last read-back block or reset
+  int readback_gap[$];  // per read-back block, data blocks dealt since the previous one
+  int readback_data_index[$];  // per read-back block, data blocks dealt before it
 
   function new();
     reset();
@@ -16,6 +19,9 @@ class sby_tb_reassembler;
     next_lane = 0;
     active_lanes = 1;
     fmt = RESET_FORMAT;
+    data_since_readback = 0;
+    readback_gap.delete();
+    readback_data_index.delete();
   endfunction
 
   static function bit is_marker(bit [64:0] entry);
@@ -87,9 +93,13 @@ class sby_tb_reassembler;
         next_lane = (next_lane + 1) % active_lanes;
         if (entry[64]) begin
           readbacks_seen++;
-          sb.on_readback(int'(entry[55:48]), int'(entry[47:32]));
+          readback_gap.push_back(data_since_readback);
+          readback_data_index.push_back(data_seen);
+          data_since_readback = 0;
+          sb.on_readback(int'(entry[55:48]), int'(entry[47:32]), now);
         end else begin
           data_seen++;
+          data_since_readback++;
           sb.data_block(entry[63:0], now);
         end
       end

@@ -27,6 +27,8 @@ class sby_tb_scoreboard;
   int lanes_history[$];
   read_cmd_t pending_reads[$];
   int read_value[int];
+  longint read_cmd_cycle[int];  // cycle of the read's last symbol
+  longint read_taken_cycle[int];  // cycle its read-back block was taken
   int next_read_id;
   int dropped_reads;
   int allowed_read_drops;
@@ -140,13 +142,14 @@ class sby_tb_scoreboard;
   function int on_read_cmd(int addr);
     read_cmd_t entry;
     entry.addr = addr;
-    entry.id   = next_read_id++;
+    entry.id = next_read_id++;
+    read_cmd_cycle[entry.id] = cycle;
     pending_reads.push_back(entry);
     return entry.id;
   endfunction
 
   // Reads dropped by a full read-back queue leave gaps in the order
-  function void on_readback(int addr, int data);
+  function void on_readback(int addr, int data, longint now = -1);
     read_cmd_t entry;
     while (pending_reads.size() > 0 && pending_reads[0].addr != addr) begin
       void'(pending_reads.pop_front());
@@ -156,6 +159,7 @@ class sby_tb_scoreboard;
       tb_fail($sformatf("read-back block for address 0x%02h that no read asked for", addr));
     entry = pending_reads.pop_front();
     read_value[entry.id] = data;
+    read_taken_cycle[entry.id] = now;
   endfunction
 
   // A format marker carries values that were written to FORMAT and LANES

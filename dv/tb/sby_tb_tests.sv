@@ -978,6 +978,470 @@ module sby_tb_tests (
     end
   endtask
 
+  // CLOCK-ENABLED FLOPS AT THE NOMINAL TRIGGER RATE
+  task automatic next_cycle();
+    @(posedge i_clk);
+    #1;
+  endtask
+
+  // Triggers with exponential spacing, one per 80 cycles on average, and
+  // the enables sampled over the window that follows the warm-up.
+  task automatic power_measure(real occupancy, int lane_code, bit has_target);
+    string group_names[] = '{
+        "SEQ",
+        "EOC",
+        "BUILDER",
+        "ENCODE",
+        "ASSEMBLER",
+        "SPLITTER",
+        "DISTRIB",
+        "FRAMER",
+        "TRIG_TABLE",
+        "REGS"
+    };
+    int group_first[] = '{0, 8, 16, 17, 18, 19, 20, 21, 25, 26};
+    int group_size[] = '{8, 8, 1, 1, 1, 1, 1, 4, 1, 1};
+    longint table_total = longint'(SBY_FREE_FLOPS);
+    real enabled = 0.0;
+    real group_enabled;
+    real group_flops;
+    real percent;
+    real spacing;
+    int window = 24_000;
+    int in_window = 0;
+    int gap;
+    string label;
+
+    foreach (SBY_BRANCH_FLOPS[b]) table_total += longint'(SBY_BRANCH_FLOPS[b]);
+    if (table_total != longint'(SBY_TOTAL_FLOPS))
+      tb_fail($sformatf("flop table sums to %0d, its total is %0d", table_total, SBY_TOTAL_FLOPS));
+
+    reg_write(ADDR_LANES, lane_code);
+    sb.gen.occupancy = occupancy;
+    sb.gen.cluster_sizes = '{1, 2, 3, 5, 10};
+    power_cycles = 0;
+    foreach (branch_on_cycles[b]) branch_on_cycles[b] = 0;
+    power_from = cycle + 2000;
+    power_to   = power_from + longint'(window);
+    while (cycle + longint'(cmd_symbols.size()) < power_to + 200) begin
+      gap = 3 + int'(-$ln(1.0 - test_rng.uniform()) * 77.0);
+      send_trigger(test_rng.below(256));
+      cmd_idle(gap - 3);
+      while (cmd_symbols.size() > 400) @(negedge i_clk);
+    end
+    while (cycle < power_to + 2) @(negedge i_clk);
+    if (power_cycles != longint'(window))
+      tb_fail($sformatf("%0d cycles sampled in a window of %0d", power_cycles, window));
+    foreach (sb.accepted[i])
+      if (sb.accepted[i].accept_cycle >= power_from && sb.accepted[i].accept_cycle < power_to)
+        in_window++;
+    if (in_window == 0) tb_fail("no trigger in the measurement window");
+    spacing = real'(window) / real'(in_window);
+    finish_checks();
+
+    foreach (SBY_BRANCH_FLOPS[b])
+      enabled += real'(branch_on_cycles[b]) * real'(SBY_BRANCH_FLOPS[b]);
+    enabled += real'(power_cycles) * real'(SBY_FREE_FLOPS);
+    percent = 100.0 * enabled / (real'(power_cycles) * real'(SBY_TOTAL_FLOPS));
+    label = $sformatf(
+        "occupancy %0.0e, %0d lane(s), a trigger every %0.1f cycles, %0d cycles",
+        occupancy,
+        lanes_of_code(
+            2'(lane_code)
+        ),
+        spacing,
+        window
+    );
+    $display("clock-enabled flops at %s: %0.2f %% of %0d", label, percent, SBY_TOTAL_FLOPS);
+    foreach (group_names[g]) begin
+      group_enabled = 0.0;
+      group_flops   = 0.0;
+      for (int b = group_first[g]; b < group_first[g] + group_size[g]; b++) begin
+        group_enabled += real'(branch_on_cycles[b]) * real'(SBY_BRANCH_FLOPS[b]);
+        group_flops += real'(SBY_BRANCH_FLOPS[b]);
+      end
+      $display("  %-10s %6.2f %% of all flops (%5d flops, enabled %5.1f %% of the time)",
+               group_names[g],
+               100.0 * group_enabled / (real'(power_cycles) * real'(SBY_TOTAL_FLOPS)),
+               int'(group_flops), 100.0 * group_enabled / (real'(power_cycles) * group_flops));
+    end
+    $display("  %-10s %6.2f %% of all flops (%5d flops, always enabled)", "free",
+             100.0 * real'(SBY_FREE_FLOPS) / real'(SBY_TOTAL_FLOPS), SBY_FREE_FLOPS);
+    if (has_target && percent > 15.0)
+      tb_fail($sformatf(
+              "%0.2f %% of flops clock-enabled at %s, target at most 15 %%", percent, label));
+  endtask
+
+  task automatic test_power_low_occ();
+    power_measure(1e-6, 0, 1'b1);
+  endtask
+
+  task automatic test_power_high_occ();
+    power_measure(1e-3, 2, 1'b0);
+  endtask
+
+  // READ-BACK AGAINST A DATA BACKLOG
+  task automatic test_service_period();
+    int addrs[] = '{
+        ADDR_SERVICE_PERIOD,
+        ADDR_FORMAT,
+        ADDR_CHIP_ID_CODE,
+        ADDR_EVENTS_PER_STREAM,
+        ADDR_COL_TIMEOUT,
+        ADDR_EOC_WATERMARK
+    };
+    int expected[] = '{3, 'h0002, 'h5B01, 16, 32, 192};
+    int first_id;
+    int first_readback;
+    int dropped;
+    int counted;
+    int data_after;
+    longint latency;
+    string gaps = "";
+
+    // Read-backs queued behind a backlog on one lane. Only the framer's
+    // block has been dealt since reset, so none of them may go yet.
+    reg_write(ADDR_SERVICE_PERIOD, 3);
+    ser_hold = 1;
+    sb.gen.occupancy = 1e-3;
+    send_triggers(10, 3, 10);
+    wait_cycles(1500);
+    first_id = sb.next_read_id;
+    first_readback = reasm.readback_gap.size();
+    foreach (addrs[i]) cmd_read(addrs[i]);
+    wait_cmds();
+    if (sb.next_read_id != first_id + addrs.size()) tb_fail("not every read was decoded");
+    wait_cycles(20);
+    ser_hold = 0;
+    drain();
+
+    // Four reads fit the queue, the last two are dropped
+    for (int i = 0; i < 4; i++) begin
+      if (!sb.read_value.exists(first_id + i))
+        tb_fail($sformatf("read %0d of 0x%02h got no read-back block", i, addrs[i]));
+      if (sb.read_value[first_id+i] != expected[i])
+        tb_fail($sformatf(
+                "read of 0x%02h returned 0x%04h, expected 0x%04h",
+                addrs[i],
+                sb.read_value[first_id+i],
+                expected[i]
+                ));
+    end
+    for (int i = 4; i < addrs.size(); i++)
+      if (sb.read_value.exists(first_id + i))
+        tb_fail($sformatf("read %0d found room in a read-back queue of four", i));
+    dropped = sb.dropped_reads;
+    reg_read(ADDR_READBACK_DROPPED, counted);
+    $display("read-back burst behind a backlog: %0d of %0d reads dropped, READBACK_DROPPED %0d",
+             dropped, addrs.size(), counted);
+    if (dropped != 2 || counted != 2)
+      tb_fail($sformatf(
+              "%0d reads dropped and READBACK_DROPPED %0d, expected 2 and 2", dropped, counted));
+    sb.allowed_read_drops = dropped;
+
+    // At most one read-back per three data blocks while data waits
+    for (int i = first_readback; i < first_readback + 4; i++) begin
+      data_after = reasm.data_seen - reasm.readback_data_index[i];
+      gaps = {gaps, $sformatf(" %0d", reasm.readback_gap[i])};
+      if (reasm.readback_gap[i] < 3)
+        tb_fail($sformatf(
+                "read-back block after %0d data blocks with a backlog, SERVICE_PERIOD 3",
+                reasm.readback_gap[i]
+                ));
+      if (data_after < 3)
+        tb_fail(
+            $sformatf(
+            "read-back block held until the backlog was gone (%0d data blocks after it)", data_after
+            ));
+    end
+    $display("data blocks before each read-back block with the backlog:%s", gaps);
+
+    // With no data waiting, read-backs go at once and back to back
+    first_id = sb.next_read_id;
+    first_readback = reasm.readback_gap.size();
+    for (int i = 0; i < 4; i++) cmd_read(addrs[i]);
+    wait_cmds();
+    wait_quiet(100);
+    gaps = "";
+    for (int i = 0; i < 4; i++) begin
+      if (!sb.read_value.exists(first_id + i))
+        tb_fail($sformatf("read %0d on an idle chip got no read-back block", i));
+      latency = sb.read_taken_cycle[first_id+i] - sb.read_cmd_cycle[first_id+i];
+      gaps = {gaps, $sformatf(" %0d", latency)};
+      if (reasm.readback_gap[first_readback+i] != 0)
+        tb_fail("data blocks between read-backs on an idle chip");
+      // A lane takes one block per four cycles, so the k-th read-back of the
+      // burst waits up to one more cycle than the one before.
+      if (latency > longint'(24 + i))
+        tb_fail($sformatf("read-back on an idle chip taken %0d cycles after its read", latency));
+    end
+    $display("read-back latency on an idle chip, read to serializer:%s cycles", gaps);
+    finish_checks();
+  endtask
+
+  // COUNTER WRITE MEETING AN INCREMENT
+  // A stray beat on ccol 8 while ccol 7 is read adds one to COL_ERRORS. The
+  // specification does not say at which edge, so the latency is measured with
+  // reads (a read samples in the cycle after its last symbol). The counter
+  // write is then placed on the increment's edge (a write lands at the second
+  // edge after its last symbol).
+  task automatic stray_beat_trial(int idles, int beat_at, bit write_counter, output int sampled);
+    longint start;
+    longint wait_start;
+    int id;
+    sb.gen.push_directed(region_set(7, 0, 120));
+    send_trigger(test_rng.below(256));
+    wait_cmds();
+    wait_start = cycle;
+    do begin
+      next_cycle();
+      if (cycle - wait_start > 500) tb_fail("ccol 7 was never read");
+    end while (beat_cycle[6] != cycle - 1);
+
+    start = cycle;
+    stray_beat_ccol = 8;
+    stray_beat_cycle = start + longint'(beat_at);
+    stray_beat_sent = -1;
+    cmd_idle(idles);
+    id = sb.next_read_id;
+    if (write_counter) cmd_write(ADDR_COL_ERRORS, 'h00A5);
+    else cmd_read(ADDR_COL_ERRORS);
+    wait_cmds();
+    while (cycle <= stray_beat_cycle) @(negedge i_clk);
+    if (stray_beat_sent != stray_beat_cycle)
+      tb_fail($sformatf("no beat on ccol 7 in cycle %0d for the stray copy", stray_beat_cycle));
+    drain();
+    sampled = -1;
+    if (!write_counter) sampled = sb.read_value[id];
+  endtask
+
+  task automatic test_counter_race();
+    int base;
+    int sampled;
+    int after;
+    int latency = 0;
+    bit found = 0;
+    int idles;
+    int deltas[] = '{-1, 0, 1};
+    string pattern = "";
+    reg_write(ADDR_LANES, 2);
+
+    // Increment latency, from the beat to the first read that sees it. The
+    // reads start before the beat, so a read that samples late shows up.
+    reg_read(ADDR_COL_ERRORS, base);
+    for (int distance = -4; distance < 8; distance++) begin
+      stray_beat_trial(distance + 6, 8, 1'b0, sampled);
+      reg_read(ADDR_COL_ERRORS, after);
+      if (after != base + 1)
+        tb_fail($sformatf("COL_ERRORS went from %0d to %0d for one stray beat", base, after));
+      if (sampled != base && sampled != base + 1)
+        tb_fail($sformatf("COL_ERRORS read %0d between %0d and %0d", sampled, base, after));
+      pattern = {pattern, (sampled == after) ? "1" : "0"};
+      if (sampled == after && !found) begin
+        found   = 1;
+        latency = distance;
+      end
+      if (sampled != after && found)
+        tb_fail($sformatf("COL_ERRORS increment seen and then lost again (%s)", pattern));
+      base = after;
+    end
+    $display("COL_ERRORS seen by reads -4 to 7 cycles after the beat: %s", pattern);
+    if (!found) tb_fail("COL_ERRORS increment not visible within 7 cycles of the beat");
+    if (latency < 0)
+      tb_fail($sformatf("a read before the stray beat already sees its increment (%s)", pattern));
+    $display("COL_ERRORS counts a beat at the edge that ends cycle beat + %0d", latency);
+
+    // Write landing one edge before, on and one edge after the increment
+    idles   = (latency > 6) ? latency - 6 : 0;
+    pattern = "";
+    foreach (deltas[i]) begin
+      stray_beat_trial(idles, idles + 7 - latency + deltas[i], 1'b1, sampled);
+      reg_read(ADDR_COL_ERRORS, after);
+      pattern = {
+        pattern, $sformatf(" increment %0d edge(s) after the write: %0d;", deltas[i], after)
+      };
+      if (after != (deltas[i] > 0 ? 1 : 0))
+        tb_fail($sformatf(
+                "COL_ERRORS reads %0d with the increment %0d edge(s) after the write, expected %0d",
+                after,
+                deltas[i],
+                deltas[i] > 0 ? 1 : 0
+                ));
+    end
+    $display("counter write against the increment:%s", pattern);
+    reg_expect(ADDR_COL_TIMEOUTS, 0, "COL_TIMEOUTS");
+    reg_expect(ADDR_EOC_OVERFLOW, 0, "EOC_OVERFLOW");
+    finish_checks(0);
+  endtask
+
+  // 65TH TRIGGER MEETING A RETIREMENT
+  // The retirement cycle is not seen at the ports. The oldest event is held
+  // by its status answer on ccol 20, and the time from that answer to the
+  // retirement is measured with IN_FLIGHT reads. The 65th trigger, whose last
+  // symbol is in cycle t, is decided in cycle t + 1 (its strobe follows one
+  // cycle later), so it is refused when the retirement is at the edge that
+  // ends cycle t + 1 or later.
+  task automatic refuse_trial(int answer_at, int read_early, int read_late, bit extra_trigger,
+                              output int outcome, output int early_value, output int late_value);
+    int first_index;
+    int first_outcome;
+    int early_id;
+    int late_id;
+    int symbols;
+    first_index   = sb.accepted.size();
+    first_outcome = sb.trigger_outcome.size();
+    sb.gen.directed.delete();
+    sb.gen.push_empty(65);
+    next_cycle();
+    hold_status_use   = first_index;
+    hold_status_ccol  = 20;
+    hold_status_until = cycle + longint'(answer_at);
+    for (int i = 0; i < 64; i++) send_trigger(i);
+    symbols = 192;
+    if (extra_trigger) begin
+      send_trigger('h40);
+      symbols += 3;
+    end
+    early_id = -1;
+    late_id  = -1;
+    if (read_early >= 0) begin
+      cmd_idle(read_early - symbols - 2);
+      early_id = sb.next_read_id;
+      cmd_read(ADDR_IN_FLIGHT);
+      symbols = read_early + 1;
+    end
+    if (read_late >= 0) begin
+      cmd_idle(read_late - symbols - 2);
+      late_id = sb.next_read_id + (early_id >= 0 ? 1 : 0);
+      cmd_read(ADDR_IN_FLIGHT);
+    end
+    wait_cmds();
+    hold_status_use = -1;
+    if (sb.trigger_outcome.size() != first_outcome + 64 + int'(extra_trigger))
+      tb_fail("not every trigger was decoded");
+    for (int i = 0; i < 64; i++)
+      if (sb.trigger_outcome[first_outcome+i] != 1)
+        tb_fail($sformatf("trigger %0d of 64 refused", i));
+    outcome = extra_trigger ? sb.trigger_outcome[first_outcome+64] : -1;
+    drain();
+    sb.gen.directed.delete();
+    early_value = (early_id >= 0) ? sb.read_value[early_id] : -1;
+    late_value  = (late_id >= 0) ? sb.read_value[late_id] : -1;
+  endtask
+
+  task automatic test_refuse_retire();
+    int latency = -1;
+    int outcome;
+    int early_value;
+    int late_value;
+    int refused = 0;
+    string verdict;
+    string pattern = "";
+    reg_write(ADDR_LANES, 2);
+    reg_write(ADDR_COL_TIMEOUT, 255);
+
+    // Retirement time after the held answer (seen in cycle start + 200)
+    for (int distance = 0; distance <= 40 && latency < 0; distance++) begin
+      refuse_trial(200, 194, 200 + distance, 1'b0, outcome, early_value, late_value);
+      if (early_value != 64)
+        tb_fail($sformatf("IN_FLIGHT reads %0d with 64 triggers held", early_value));
+      if (late_value < 64) latency = distance;
+    end
+    if (latency < 0) tb_fail("no retirement within 40 cycles of the held status answer");
+    $display("first retirement at the edge that ends cycle answer + %0d", latency);
+
+    // The 65th trigger's last symbol is in cycle start + 194
+    for (int delta = -2; delta <= 2; delta++) begin
+      refuse_trial(195 + delta - latency, -1, -1, 1'b1, outcome, early_value, late_value);
+      verdict = "accepted";
+      if (outcome == 0) begin
+        verdict = "refused";
+        refused++;
+      end
+      pattern = {pattern, $sformatf(" %0d %s;", delta, verdict)};
+      if (outcome != (delta < 0 ? 1 : 0))
+        tb_fail($sformatf(
+                "65th trigger %s with the retirement %0d edge(s) after its decision cycle",
+                verdict,
+                delta
+                ));
+    end
+    $display("65th trigger against the retirement edge (edges after the decision):%s", pattern);
+    reg_expect(ADDR_TRIG_REFUSED, refused, "TRIG_REFUSED");
+    finish_checks();
+  endtask
+
+  // BINARY-TREE AGAINST PLAIN EVENT SIZE
+  task automatic test_tree_vs_plain();
+    real occupancies[] = '{1e-5, 1e-4, 1e-3, 1e-2};
+    int counts[] = '{60, 30, 12, 4};
+    int max_gaps[] = '{30, 40, 100, 300};
+    int sizes[] = '{2, 3, 5, 10};
+    int first[4][4][2];
+    longint bits[4][4][2];
+    sby_tb_hit_gen point_gen = new();
+    sby_tb_hit_set events[$];
+    string line;
+    bit worse = 0;
+
+    reg_write(ADDR_LANES, 2);
+    reg_write(ADDR_EVENTS_PER_STREAM, 1);
+    foreach (occupancies[o]) begin
+      foreach (sizes[s]) begin
+        point_gen.rng.reseed(longint'(seed * 1009 + o * 16 + s));
+        point_gen.cluster_sizes = '{sizes[s]};
+        events.delete();
+        for (int i = 0; i < counts[o]; i++) events.push_back(point_gen.random_hits(occupancies[o]));
+        for (int mode = 0; mode < 2; mode++) begin
+          reg_write(ADDR_FORMAT, 'h02 | mode);
+          first[o][s][mode] = sb.accepted.size();
+          foreach (events[i]) begin
+            sb.gen.push_directed(events[i]);
+            send_trigger(i);
+            cmd_idle(test_rng.below(max_gaps[o]));
+            wait_cmds();
+          end
+          drain();
+          if (sb.accepted.size() != first[o][s][mode] + counts[o])
+            tb_fail("a trigger of the size comparison was refused");
+        end
+      end
+    end
+    finish_checks();
+
+    // One event per stream, so stream and event numbers agree
+    foreach (sb.stream_first[k])
+      if (sb.stream_first[k] != k || sb.stream_events[k] != 1)
+        tb_fail($sformatf("stream %0d holds events %0d on", k, sb.stream_first[k]));
+    foreach (sb.event_truncated[e]) if (sb.event_truncated[e]) tb_fail("event truncated");
+    foreach (first[o, s, mode]) begin
+      bits[o][s][mode] = 0;
+      for (int e = first[o][s][mode]; e < first[o][s][mode] + counts[o]; e++)
+      bits[o][s][mode] += longint'(sb.stream_bits[e]);
+    end
+
+    $display("payload bits per event, plain / binary tree, ToT on, same events in both modes");
+    line = "occupancy";
+    foreach (sizes[s]) line = {line, $sformatf(" | cluster %-2d          ", sizes[s])};
+    $display("%s", line);
+    foreach (occupancies[o]) begin
+      line = $sformatf("%-9.0e", occupancies[o]);
+      foreach (sizes[s]) begin
+        line = {
+          line,
+          $sformatf(
+              " | %8.1f / %8.1f",
+              real'(bits[o][s][0]) / real'(counts[o]),
+              real'(bits[o][s][1]) / real'(counts[o])
+          )
+        };
+        if (bits[o][s][1] > bits[o][s][0]) worse = 1;
+      end
+      $display("%s", line);
+    end
+    if (worse) tb_fail("binary-tree events larger than plain events at some point of the table");
+  endtask
+
   // MAIN
   initial begin
     longint limit;
@@ -1012,6 +1476,12 @@ module sby_tb_tests (
       "col_errors": test_col_errors();
       "eoc_overflow": test_eoc_overflow();
       "utilization": test_utilization();
+      "power_low_occ": test_power_low_occ();
+      "power_high_occ": test_power_high_occ();
+      "service_period": test_service_period();
+      "counter_race": test_counter_race();
+      "refuse_retire": test_refuse_retire();
+      "tree_vs_plain": test_tree_vs_plain();
       default: tb_fail("unknown test");
     endcase
     $display("TEST %s PASS", test_name);

@@ -141,6 +141,15 @@ module tb_top;
     previous_rst_n = rst_n;
   end
 
+  // CLOCK-ENABLED FLOPS
+  // The enables are sampled just before the edge that they gate.
+  always @(posedge smp) begin
+    if (cycle >= power_from && cycle < power_to) begin
+      power_cycles++;
+      for (int b = 0; b < NUM_BRANCHES; b++) if (u_dut.u_power_ctrl.o_en[b]) branch_on_cycles[b]++;
+    end
+  end
+
   // WATCHDOG
   always @(posedge smp) begin
     if (cycle > max_cycles)
