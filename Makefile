@@ -11,7 +11,7 @@ SIM_FLAGS := --binary --assert --timing -j 0 -Wno-fatal --x-assign unique --x-in
 	-CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler
 
-.PHONY: all lint elab test test-model builds build-top test-list mutants formal synth flop-counts unit-timing coverage clean
+.PHONY: all lint elab test test-model builds build-top test-list mutants formal synth flop-counts flop-check unit-timing coverage clean
 
 all: lint elab test
 
@@ -29,7 +29,7 @@ elab:
 
 # TESTS
 # The testbenches build in parallel, then every test of the list runs.
-test: test-model
+test: test-model flop-check
 	@$(MAKE) --no-print-directory -j5 builds
 	@$(MAKE) --no-print-directory test-list
 	@./dv/run_tests.sh $(BUILD)/tests.list dv/tests/known_failures.txt
@@ -80,6 +80,18 @@ synth:
 
 flop-counts:
 	python3 syn/flop_counts.py
+
+# The committed flop table must match the RTL, or the power figure is wrong.
+flop-check:
+	@mkdir -p $(BUILD)
+	@cp dv/tb/sby_flop_counts.svh $(BUILD)/sby_flop_counts.committed.svh
+	@python3 syn/flop_counts.py >$(BUILD)/flop_counts.out 2>&1 || { cat $(BUILD)/flop_counts.out; exit 1; }
+	@if cmp -s $(BUILD)/sby_flop_counts.committed.svh dv/tb/sby_flop_counts.svh; then \
+	  echo "flop table matches the RTL"; \
+	else \
+	  cp $(BUILD)/sby_flop_counts.committed.svh dv/tb/sby_flop_counts.svh; \
+	  echo "dv/tb/sby_flop_counts.svh is stale: run make flop-counts"; exit 1; \
+	fi
 
 unit-timing:
 	./syn/unit_timing.sh

@@ -1372,6 +1372,55 @@ module sby_tb_tests (
   endtask
 
   // BINARY-TREE AGAINST PLAIN EVENT SIZE
+  // UPSETS
+  // One copy of a protected register is flipped from the testbench for one
+  // edge. The vote must hide it, the copy must be rewritten from the vote, and
+  // SEU_CORRECTED must count it. Events keep flowing and are checked as usual.
+  task automatic upset_format_copy(logic [4:0] wrong);
+    // the flop flips just after an edge and holds the wrong value until the
+    // next edge, as a real upset does
+    @(posedge i_clk);
+    #1;
+    force tb_top.u_dut.u_regs.u_format.u_copy1.value_r = wrong;
+    #1;
+    release tb_top.u_dut.u_regs.u_format.u_copy1.value_r;
+  endtask
+
+  task automatic upset_alloc_copy(logic [6:0] wrong);
+    // the flop flips just after an edge and holds the wrong value until the
+    // next edge, as a real upset does
+    @(posedge i_clk);
+    #1;
+    force tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.value_r = wrong;
+    #1;
+    release tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.value_r;
+  endtask
+
+  task automatic test_upsets();
+    int seu;
+    reg_write('h00, 'h0003);
+    reg_expect('h00, 'h0003, "FORMAT before the upset");
+    upset_format_copy(5'h1c);
+    wait_cycles(4);
+    reg_expect('h00, 'h0003, "FORMAT after an upset of one copy");
+    if (tb_top.u_dut.u_regs.u_format.u_copy1.value_r !== 5'h03)
+      tb_fail("the upset FORMAT copy was not rewritten from the vote");
+    reg_expect(ADDR_SEU_CORRECTED, 1, "SEU_CORRECTED after one configuration upset");
+
+    sb.gen.occupancy = 1e-4;
+    send_triggers(4, 3, 10);
+    wait_quiet(400);
+    upset_alloc_copy(7'h55);
+    wait_cycles(4);
+    if (tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.value_r !==
+        tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy0.value_r)
+      tb_fail("the upset allocation-pointer copy was not rewritten from the vote");
+    reg_read(ADDR_SEU_CORRECTED, seu);
+    if (seu != 2) tb_fail($sformatf("SEU_CORRECTED reads %0d after two upsets, expected 2", seu));
+    send_triggers(8, 3, 10);
+    finish_checks();
+  endtask
+
   task automatic test_tree_vs_plain();
     real occupancies[] = '{1e-5, 1e-4, 1e-3, 1e-2};
     int counts[] = '{60, 30, 12, 4};
@@ -1482,6 +1531,7 @@ module sby_tb_tests (
       "counter_race": test_counter_race();
       "refuse_retire": test_refuse_retire();
       "tree_vs_plain": test_tree_vs_plain();
+      "upsets": test_upsets();
       default: tb_fail("unknown test");
     endcase
     $display("TEST %s PASS", test_name);
