@@ -1,0 +1,270 @@
+// Formal harness of the end-of-column buffer: entry order, no loss and the committed pointer.
+module fv_eoc_buffer
+  import sby_pkg::*;
+#(
+    parameter int unsigned SEQ_W = QROW_W
+) (
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_clear,
+    input itagl_t                     i_alloc_ptr,
+    input logic                       i_wr_valid,
+    input logic                       i_wr_region,
+    input logic                       i_wr_seg_end,
+    input logic                       i_wr_seg_trunc,
+    input logic        [   POP_W-1:0] i_pop,
+    input itagl_t                     i_watch_itag   // held constant
+);
+
+  localparam int unsigned SEQ_COUNT = 1 << SEQ_W;
+  localparam int unsigned PENDING_W = 8;
+  localparam logic [HITMAP_W-1:0] REGION_HITMAP = 16'h0001;
+
+  sby_eoc_wr_t wr;
+  logic [EOC_FREE_W-1:0] free_slots;
+  logic [EOC_VIEW-1:0] ent_valid;
+  sby_entry_t [EOC_VIEW-1:0] ent;
+  itagl_t commit_ptr;
+  logic empty;
+  logic overflow;
+  logic clk_req;
+
+  // WRITES
+  // Each region carries its write sequence number in the qrow field, and the
+  // segment ITAGL follows the sequencer's order.
+  logic [SEQ_W-1:0] wr_seq_r;
+  itagl_t seg_itag_r;
+  logic write;
+
+  assign write = i_rst_n && i_wr_valid && !i_clear;
+
+  always_comb begin
+    wr            = '0;
+    wr.itag       = seg_itag_r;
+    wr.has_region = i_wr_region;
+    wr.qrow       = wr_seq_r;
+    wr.hitmap     = i_wr_region ? REGION_HITMAP : '0;
+    wr.seg_end    = i_wr_seg_end;
+    wr.seg_trunc  = i_wr_seg_trunc;
+  end
+
+  // DUT
+  sby_eoc_buffer u_dut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_alloc_ptr (i_alloc_ptr),
+      .i_wr_valid  (i_wr_valid),
+      .i_wr        (wr),
+      .o_free_slots(free_slots),
+      .o_ent_valid (ent_valid),
+      .o_ent       (ent),
+      .i_pop       (i_pop),
+      .o_commit_ptr(commit_ptr),
+      .o_empty     (empty),
+      .o_overflow  (overflow),
+      .o_clk_req   (clk_req)
+  );
+
+  // REFERENCE
+  // The ITAGL of every written region, by sequence number, and the entries
+  // still owed to the builder for the watched ITAGL.
+  itagl_t seq_itag_r[SEQ_COUNT];
+  logic [SEQ_W-1:0] expect_seq_r;
+  logic [PENDING_W-1:0] written_r;
+  logic [PENDING_W-1:0] popped_r;
+  logic seg_trunc_r;
+  logic [PENDING_W-1:0] watch_owed_r;
+  logic [EOC_FREE_W-1:0] free_slots_r;
+
+  logic seg_trunc;
+  logic watch_write;
+  logic [PENDING_W-1:0] watch_added;
+  logic [PENDING_W-1:0] watch_popped;
+  logic [PENDING_W-1:0] regions_popped;
+  logic [SEQ_W-1:0] expect_seq;
+  logic pop_ok;
+
+  assign seg_trunc = seg_trunc_r || i_wr_seg_trunc;
+  assign watch_write = write && (seg_itag_r == i_watch_itag);
+  assign watch_added = PENDING_W'(watch_write && i_wr_region) +
+      PENDING_W'(watch_write && i_wr_seg_end && seg_trunc);
+
+  // Popped entries, oldest first: regions in write order with their ITAGL, and
+  // flag-only entries closing a segment.
+  always_comb begin
+    pop_ok = 1'b1;
+    expect_seq = expect_seq_r;
+    watch_popped = '0;
+    regions_popped = '0;
+    for (int k = 0; k < EOC_VIEW; k++) begin
+      if (k < int'(i_pop)) begin
+        if (!ent_valid[k]) begin
+          pop_ok = 1'b0;
+        end
+        if (ent[k].itag == i_watch_itag) begin
+          watch_popped = watch_popped + PENDING_W'(1);
+        end
+        if (ent[k].flag_only) begin
+          if (!ent[k].seg_end) begin
+            pop_ok = 1'b0;
+          end
+        end else begin
+          if (ent[k].qrow != expect_seq || expect_seq == wr_seq_r ||
+              ent[k].itag != seq_itag_r[expect_seq] || ent[k].hitmap != REGION_HITMAP) begin
+            pop_ok = 1'b0;
+          end
+          expect_seq = expect_seq + SEQ_W'(1);
+          regions_popped = regions_popped + PENDING_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_seq_r     <= '0;
+      seg_itag_r   <= '0;
+      expect_seq_r <= '0;
+      written_r    <= '0;
+      popped_r     <= '0;
+      seg_trunc_r  <= 1'b0;
+      watch_owed_r <= '0;
+    end else if (i_clear) begin
+      seg_itag_r   <= i_alloc_ptr;
+      expect_seq_r <= wr_seq_r;
+      written_r    <= '0;
+      popped_r     <= '0;
+      seg_trunc_r  <= 1'b0;
+      watch_owed_r <= '0;
+    end else begin
+      if (write && i_wr_region) begin
+        wr_seq_r <= wr_seq_r + SEQ_W'(1);
+        written_r <= written_r + PENDING_W'(1);
+      end
+      if (write && i_wr_seg_end) begin
+        seg_itag_r  <= seg_itag_r + itagl_t'(1);
+        seg_trunc_r <= 1'b0;
+      end else if (write) begin
+        seg_trunc_r <= seg_trunc;
+      end
+      expect_seq_r <= expect_seq;
+      popped_r <= popped_r + regions_popped;
+      watch_owed_r <= watch_owed_r + watch_added - watch_popped;
+    end
+    if (write && i_wr_region) begin
+      seq_itag_r[wr_seq_r] <= seg_itag_r;
+    end
+    free_slots_r <= free_slots;
+  end
+
+  // CHECKS
+  logic view_ok;
+  logic commit_ok;
+  logic builder_rule_ok;
+
+  always_comb begin
+    view_ok = 1'b1;
+    for (int k = 0; k + 1 < EOC_VIEW; k++) begin
+      if (ent_valid[k+1] && !ent_valid[k]) begin
+        view_ok = 1'b0;
+      end
+    end
+  end
+
+  assign commit_ok = commit_ptr == seg_itag_r;
+
+  // Once the committed pointer has passed the watched ITAGL, an empty buffer
+  // or a later ITAGL at the head means that nothing of it is left to pop.
+  assign builder_rule_ok = !itag_older(i_watch_itag, commit_ptr) ||
+      !(empty || (ent_valid[0] && itag_older(i_watch_itag, ent[0].itag))) || (watch_owed_r == '0);
+
+  // PROPERTIES
+`ifdef FORMAL
+  logic first_r = 1'b1;
+  logic live_r = 1'b0;
+  itagl_t watch_itag_r;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+    watch_itag_r <= i_watch_itag;
+    if (!i_rst_n) begin
+      live_r <= 1'b1;
+    end
+  end
+
+  m_reset_first :
+  assume property (@(posedge i_clk) !first_r || !i_rst_n);
+  m_watch_constant :
+  assume property (@(posedge i_clk) first_r || i_watch_itag == watch_itag_r);
+`ifdef FV_OVERFLOW
+`ifdef FV_NO_TRUNC
+  m_no_trunc :
+  assume property (@(posedge i_clk) !i_wr_seg_trunc);
+`endif
+`else
+  // Regions dropped by the buffer are left to the overflow tasks, so the
+  // order checks see every region that was written.
+  m_no_drop :
+  assume property (@(posedge i_clk) !u_dut.drop);
+`endif
+
+  // Write contract of the sequencer: a region never follows a segment end in
+  // the next cycle, because the next read's first beat comes two cycles later.
+  logic end_written_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    end_written_r <= i_rst_n && i_wr_valid && i_wr_seg_end;
+  end
+
+  m_region_after_end :
+  assume property (@(posedge i_clk) !end_written_r || !(i_wr_valid && i_wr_region));
+
+  m_pop_range :
+  assume property (@(posedge i_clk) i_pop <= POP_W'(EOC_VIEW));
+  m_pop_valid :
+  assume property (@(posedge i_clk) (i_pop == '0) || ent_valid[i_pop-POP_W'(1)]);
+  m_no_pop_in_clear :
+  assume property (@(posedge i_clk) !i_clear || i_pop == '0);
+  m_clear_window :
+  assume property (@(posedge i_clk) !i_clear || (i_alloc_ptr - seg_itag_r) <= 7'd8);
+
+`ifdef FV_OVERFLOW
+  a_overflow_only_full :
+  assert property (@(posedge i_clk) !live_r || !overflow || free_slots_r == '0);
+`else
+  a_pop_order :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || i_clear || pop_ok);
+  a_view_prefix :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || view_ok);
+  a_empty_all_popped :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || !empty || popped_r == written_r);
+  a_commit_ptr :
+  assert property (@(posedge i_clk) !live_r || commit_ok);
+  a_builder_rule :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || builder_rule_ok);
+`endif
+
+  c_drained :
+  cover property (@(posedge i_clk) live_r && i_rst_n && empty && popped_r >= PENDING_W'(6));
+  c_sram_read :
+  cover property (@(posedge i_clk) live_r && i_rst_n && u_dut.rd_row_valid_r);
+  c_watch_flag_popped :
+  cover property (@(posedge i_clk) live_r && i_rst_n && watch_popped >= PENDING_W'(2) &&
+      ent[1].flag_only && i_pop == POP_W'(2));
+`else
+  a_pop_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) pop_ok);
+  a_view_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) view_ok);
+  a_empty_all_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty |-> popped_r == written_r);
+  a_overflow_only_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow |-> $past(free_slots) == '0);
+  a_commit_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_ok);
+  a_builder_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) builder_rule_ok);
+`endif
+
+endmodule
