@@ -41,28 +41,29 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
      - high (hang)
      - A lane goes down only after its framer is empty and its last block
        was accepted.
-     - not yet covered at the top (lane changes run only in one lane so far)
+     - ``top_lane_change`` (4 to 1 and 1 to 4 with a backlog and serializer
+       stalls); formal ``lane_distributor/prove`` (power-down only when empty)
    * - 4
      - Six columns read one after another, each costing a full column
        latency.
      - medium
      - All six columns are probed at once, only columns with hits are read,
        and the next read goes out on the current column's last beat.
-     - ``top_empty_event`` (latency at most 64 cycles)
+     - ``top_empty_event`` (latency at most 64 cycles, one and four lanes)
    * - 5
      - At 1e-6 and full trigger rate every trigger wakes each group branch
        for the whole column walk, about 16 to 18 % of flops enabled.
      - medium
      - The EoC datapath has its own branch, woken only by writes, reads and
        prefetch fills. The builder wakes from the committed pointers.
-     - not yet covered (power measurement not built)
+     - ``top_power_low_occ`` (clock-enabled flops at 1e-6 and 1 MHz triggers)
    * - 6
      - Four lanes, 1e-3, binary-tree mode: two regions per cycle give about
        56 bits per cycle, with no margin.
      - medium
      - Builder, encoder, packer and assembler carry four regions per cycle.
-     - ``unit_event_builder`` reports regions per cycle; utilization run not
-       yet built
+     - ``top_utilization`` in both hit-map modes; ``unit_event_builder``
+       reports regions per cycle
    * - 7
      - A column stalls past the timeout. The columns after it keep their
        marks and return old regions into the next use of the ITAG. A reset
@@ -97,8 +98,9 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
        synthesizer may merge them into one flop and the voter into a wire.
      - high
      - Each copy is its own module, kept with ``keep_hierarchy`` and ``keep``.
-     - RTL upset test in ``top_regs``; the netlist count of three flops per
-       protected bit is not yet run (``make synth`` not built)
+     - ``make synth`` counts three flops per protected bit in the netlist;
+       ``top_upsets`` and formal ``tmr_reg/prove`` check the vote and the
+       rewrite in RTL. The upset test has not been repeated on the netlist.
    * - 12
      - A segment longer than the three-row prefetch never commits if the
        pointer waits for its last row to be readable, so the builder hangs.
@@ -106,7 +108,8 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
      - The pointer passes an ITAG once its segment is wholly stored. The
        builder takes a committed segment as empty only when the buffer is
        empty or its first entry has a later ITAG, and otherwise waits.
-     - ``unit_eoc_buffer`` (long segments); ``top_random_occ`` at 1e-2
+     - ``unit_eoc_buffer`` (long segments); ``top_random_occ`` at 1e-2;
+       formal ``eoc_buffer/bmc`` (the builder's decision rule)
    * - 13
      - Status answers of an overlapped probe collide with region beats on one
        column bus, so good hits are aborted or dropped.
