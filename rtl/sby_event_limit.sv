@@ -28,12 +28,14 @@ module sby_event_limit
 );
 
   localparam int unsigned COUNT_W = HIT_LIMIT_W + 1;
-  localparam logic [COUNT_W-1:0] COUNT_SAT = COUNT_W'(1) << HIT_LIMIT_W;  // above any limit
   localparam int unsigned HITS_W = $clog2(HITMAP_W + 1);
+  localparam int unsigned REL_W = $clog2(BEAT_SLOTS * HITMAP_W + 1);
   localparam int unsigned POS_W = $clog2(BEAT_SLOTS + 1);
 
-  logic [COUNT_W-1:0] count_r;  // hits of the open event so far
-  logic [COUNT_W-1:0] count_nxt;
+  logic [HIT_LIMIT_W-1:0] headroom_r;  // hits the open event may still add
+  logic [HIT_LIMIT_W-1:0] headroom_nxt;
+  logic exceeded_r;  // the open event has passed its limit
+  logic exceeded_nxt;
   logic valid_r;
   logic valid_nxt;
   sby_beat_t beat_r;
@@ -57,28 +59,40 @@ module sby_event_limit
   end
 
   // HIT COUNT
+  // The open event's headroom under the limit is kept instead of its count,
+  // so each slot compares a short in-beat sum and no wide adder sits on the
+  // path to the compaction.
   logic limit_on;
   logic [BEAT_SLOTS-1:0][HITS_W-1:0] hits;
-  logic [BEAT_SLOTS-1:0][COUNT_W-1:0] count_incl;
+  logic [BEAT_SLOTS-1:0][REL_W-1:0] rel;  // hits since the beat or event start
+  logic [BEAT_SLOTS-1:0] started;  // an event starts in this beat at or before the slot
   logic [BEAT_SLOTS-1:0] over;
 
   assign limit_on = i_hit_limit != '0;
 
-  logic [COUNT_W-1:0] running;
-
   always_comb begin
-    running = count_r;
     for (int k = 0; k < BEAT_SLOTS; k++) begin
       hits[k] = i_beat.slot[k].has_region ? HITS_W'($countones(i_beat.slot[k].hitmap)) : '0;
-      if (i_beat.slot[k].ev_start) begin
-        running = '0;
+    end
+    for (int k = 0; k < BEAT_SLOTS; k++) begin
+      logic open;
+      rel[k] = '0;
+      started[k] = 1'b0;
+      open = 1'b1;
+      for (int j = k; j >= 0; j--) begin
+        if (open) begin
+          rel[k] = rel[k] + REL_W'(hits[j]);
+        end
+        if (i_beat.slot[j].ev_start) begin
+          started[k] = 1'b1;
+          open = 1'b0;
+        end
       end
-      running = running + COUNT_W'(hits[k]);
-      if (running > COUNT_SAT) begin
-        running = COUNT_SAT;
+      if (started[k]) begin
+        over[k] = limit_on && (COUNT_W'(rel[k]) > COUNT_W'(i_hit_limit));
+      end else begin
+        over[k] = limit_on && (exceeded_r || (COUNT_W'(rel[k]) > COUNT_W'(headroom_r)));
       end
-      count_incl[k] = running;
-      over[k] = limit_on && (count_incl[k] > COUNT_W'(i_hit_limit));
     end
   end
 
@@ -87,11 +101,9 @@ module sby_event_limit
   logic [BEAT_SLOTS-1:0] keep;
   logic [BEAT_SLOTS-1:0] anchor;
   logic [BEAT_SLOTS-1:0][POS_W-1:0] position;
-  logic [COUNT_W-1:0] count_end;
   logic [POS_W-1:0] kept;
 
   always_comb begin
-    count_end = count_r;
     for (int k = 0; k < BEAT_SLOTS; k++) begin
       limited[k] = i_beat.slot[k];
       if (i_beat.slot[k].ev_start) begin
@@ -105,9 +117,6 @@ module sby_event_limit
         limited[k].tot = '0;
       end
       limited[k].ev_trunc = i_beat.slot[k].ev_trunc || (i_beat.slot[k].ev_end && over[k]);
-      if (i_beat.slot[k].valid) begin
-        count_end = i_beat.slot[k].ev_end ? '0 : count_incl[k];
-      end
     end
 
     // A slot left with only the event end moves into the slot before it
@@ -145,26 +154,54 @@ module sby_event_limit
   end
 
   // NEXT STATE
+  logic [BEAT_SLOTS-1:0] tail;  // last valid slot of the beat
+  logic [COUNT_W-1:0] rel_left;
+
   always_comb begin
-    count_nxt = count_r;
+    for (int k = 0; k < BEAT_SLOTS; k++) begin
+      tail[k] = i_beat.slot[k].valid &&
+          ((k + 1 == BEAT_SLOTS) || !i_beat.slot[(k+1)%BEAT_SLOTS].valid);
+    end
+
+    rel_left = '0;
+    headroom_nxt = headroom_r;
+    exceeded_nxt = exceeded_r;
     valid_nxt = valid_r;
     if (i_clear) begin
-      count_nxt = '0;
+      headroom_nxt = '1;
+      exceeded_nxt = 1'b0;
       valid_nxt = 1'b0;
     end else if (o_ready) begin
       valid_nxt = accept && (|keep);
       if (accept) begin
-        count_nxt = count_end;
+        for (int k = 0; k < BEAT_SLOTS; k++) begin
+          if (tail[k]) begin
+            if (i_beat.slot[k].ev_end) begin
+              headroom_nxt = '1;
+              exceeded_nxt = 1'b0;
+            end else if (started[k]) begin
+              rel_left = COUNT_W'(i_hit_limit) - COUNT_W'(rel[k]);
+              headroom_nxt = rel_left[HIT_LIMIT_W-1:0];
+              exceeded_nxt = rel_left[HIT_LIMIT_W];
+            end else begin
+              rel_left = COUNT_W'(headroom_r) - COUNT_W'(rel[k]);
+              headroom_nxt = rel_left[HIT_LIMIT_W-1:0];
+              exceeded_nxt = exceeded_r || rel_left[HIT_LIMIT_W];
+            end
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r <= '0;
+      headroom_r <= '1;
+      exceeded_r <= 1'b0;
       valid_r <= 1'b0;
     end else begin
-      count_r <= count_nxt;
+      headroom_r <= headroom_nxt;
+      exceeded_r <= exceeded_nxt;
       valid_r <= valid_nxt;
     end
   end
@@ -208,7 +245,8 @@ module sby_event_limit
 
   a_clock_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_clk_req |-> ({count_nxt, valid_nxt, accept} == {count_r, valid_r, 1'b0}));
+      !o_clk_req |->
+      ({headroom_nxt, exceeded_nxt, valid_nxt, accept} == {headroom_r, exceeded_r, valid_r, 1'b0}));
 `endif
 
 endmodule

@@ -89,14 +89,13 @@ module sby_event_select
 
   assign way_itag[0] = head_r;
   assign way_itag[1] = head_r + itagl_t'(1);
-  assign third_itag  = head_r + itagl_t'(2);
+  assign third_itag = head_r + itagl_t'(2);
 
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      in_flight[w] = itag_older(way_itag[w], i_alloc_ptr);
-    end
-    third_in_flight = itag_older(third_itag, i_alloc_ptr);
-  end
+  // The allocation and committed pointers never trail the head and lead it
+  // by at most 64, so "head + w is older" reduces to equality tests.
+  assign in_flight[0] = i_alloc_ptr != way_itag[0];
+  assign in_flight[1] = in_flight[0] && (i_alloc_ptr != way_itag[1]);
+  assign third_in_flight = in_flight[1] && (i_alloc_ptr != third_itag);
 
   assign cleared[0] = clear_pending_r && (head_r != boundary_r);
   assign cleared[1] = cleared[0] && (way_itag[1] != boundary_r);
@@ -132,13 +131,23 @@ module sby_event_select
   logic [WAYS-1:0][NUM_GROUPS-1:0][EOC_VIEW-1:0] take_region;
   logic [WAYS-1:0][NUM_GROUPS-1:0][EOC_VIEW-1:0][1:0] position;
   logic [WAYS-1:0][SLOT_CNT_W-1:0] regions;
+  logic [SLOT_CNT_W-1:0] head_total;
+  logic [SLOT_CNT_W-1:0] next_total;
   logic [WAYS-1:0] flags;
   logic [WAYS-1:0][GROUP_W-1:0] stop;
   logic [WAYS-1:0] complete;
   logic [WAYS-1:0] walk_en;
   logic [WAYS-1:0] done;
   logic [WAYS-1:0][SLOT_CNT_W-1:0] slots;
-  logic [NUM_GROUPS-1:0] head_taken;
+  logic [WAYS-1:0][NUM_GROUPS-1:0] passed;
+  logic [NUM_GROUPS-1:0] head_front;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      passed[0][g] = i_commit_ptr[g] != way_itag[0];
+      passed[1][g] = passed[0][g] && (i_commit_ptr[g] != way_itag[1]);
+    end
+  end
 
   assign walk_en[0] = in_flight[0] && !cleared[0];
 
@@ -151,12 +160,13 @@ module sby_event_select
       .i_ent_valid   (i_ent_valid),
       .i_ent         (i_ent),
       .i_ended_before(ended_before),
-      .i_commit_ptr  (i_commit_ptr),
+      .i_passed      (passed[0]),
       .i_eoc_empty   (i_eoc_empty),
       .o_take        (take[0]),
       .o_take_region (take_region[0]),
       .o_position    (position[0]),
       .o_regions     (regions[0]),
+      .o_total       (head_total),
       .o_flags       (flags[0]),
       .o_stop        (stop[0]),
       .o_complete    (complete[0])
@@ -165,15 +175,18 @@ module sby_event_select
   assign done[0]  = in_flight[0] && (cleared[0] || complete[0]);
   assign slots[0] = (done[0] && (regions[0] == '0)) ? SLOT_CNT_W'(1) : regions[0];
 
+  // A group whose view starts with the head event gives all of it to the
+  // head walk whenever that walk completes, so the next walk can mask it
+  // without waiting for the head walk's picks.
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      head_taken[g] = |take[0][g];
+      head_front[g] = i_ent_valid[g][0] && (i_ent[g][0].itag == way_itag[0]) &&
+          (GROUP_W'(g) >= group_r);
     end
   end
 
   // STREAM RULE
   // Whether the head event closes its stream is fixed when it is admitted.
-  logic [NUM_GROUPS-1:0] next_passed;
   logic [NUM_GROUPS-1:0] third_passed;
   logic first_e;
   logic [EPS_W-1:0] eps_e;
@@ -187,8 +200,7 @@ module sby_event_select
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      next_passed[g]  = itag_older(way_itag[1], i_commit_ptr[g]);
-      third_passed[g] = itag_older(third_itag, i_commit_ptr[g]);
+      third_passed[g] = passed[1][g] && (i_commit_ptr[g] != third_itag);
     end
   end
 
@@ -203,16 +215,19 @@ module sby_event_select
       count_e = COUNT_W'(count_r) + COUNT_W'(1);
     end
     count_f = count_e + COUNT_W'(1);
-    complete_f = in_flight[1] && (cleared[1] || (&next_passed));
+    complete_f = in_flight[1] && (cleared[1] || (&passed[1]));
     complete_third = third_in_flight && (third_cleared || (&third_passed));
     last_e = started_r ? last_r : ((count_e >= COUNT_W'(eps_e)) || !complete_f);
     last_f = (count_f >= COUNT_W'(eps_e)) || !complete_third;
   end
 
   // NEXT EVENT WALK
-  // A group that gave entries to the head event shows the next event only
-  // behind them, so the second walk stops at that group.
-  assign walk_f = done[0] && !last_e && in_flight[1] && (slots[0] < SLOT_CNT_W'(BEAT_SLOTS)) &&
+  // The next walk only runs when the head walk is done, so its base is
+  // taken from the head walk's total rather than from its picks.
+  logic [SLOT_CNT_W-1:0] next_base;
+
+  assign next_base = (cleared[0] || (head_total == '0)) ? SLOT_CNT_W'(1) : head_total;
+  assign walk_f = done[0] && !last_e && in_flight[1] && (next_base < SLOT_CNT_W'(BEAT_SLOTS)) &&
       (!cleared[0] || cleared[1]);
   assign walk_en[1] = walk_f && !cleared[1];
 
@@ -220,17 +235,18 @@ module sby_event_select
       .i_itag        (way_itag[1]),
       .i_enable      (walk_en[1]),
       .i_first_group ('0),
-      .i_usable      (~head_taken),
-      .i_base        (slots[0]),
+      .i_usable      (~head_front),
+      .i_base        (next_base),
       .i_ent_valid   (i_ent_valid),
       .i_ent         (i_ent),
       .i_ended_before(ended_before),
-      .i_commit_ptr  (i_commit_ptr),
+      .i_passed      (passed[1]),
       .i_eoc_empty   (i_eoc_empty),
       .o_take        (take[1]),
       .o_take_region (take_region[1]),
       .o_position    (position[1]),
       .o_regions     (regions[1]),
+      .o_total       (next_total),
       .o_flags       (flags[1]),
       .o_stop        (stop[1]),
       .o_complete    (complete[1])
@@ -460,10 +476,7 @@ module sby_event_select
   // The walk can only move when the group it waits on shows an entry or
   // its committed pointer has passed the head event.
   assign o_clk_req = i_clear || valid_r ||
-      (in_flight[0] && (cleared[0] || i_ent_valid[group_r][0] ||
-                        itag_older(
-      head_r, i_commit_ptr[group_r]
-  )));
+      (in_flight[0] && (cleared[0] || i_ent_valid[group_r][0] || passed[0][group_r]));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -519,6 +532,29 @@ module sby_event_select
         end
       end
     end
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_mask
+    a_next_mask :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        walk_en[1] |-> (head_front[g] == (|take[0][g])));
+  end
+
+  a_next_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      complete[1] |-> (next_total == regions[1]));
+
+  a_next_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_f |-> (next_base == slots[0]));
+
+  a_alloc_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_alloc_ptr - head_r) <= itagl_t'(MAX_IN_FLIGHT));
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_window
+    a_commit_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_commit_ptr[g] - head_r) <= (i_alloc_ptr - head_r));
   end
 
   a_no_pop_on_clear :

@@ -97,7 +97,7 @@ def main():
                 continue
             picked.append(entry)
             n += 1
-    next_id = len(rows) + 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in rows), default=0) + 1
     with open(TABLE, "a") as out:
         if not rows:
             out.write("# Deliberate test bugs: each row is one planted fault, applied to a copy of the RTL only.\n")
