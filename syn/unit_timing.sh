@@ -28,6 +28,7 @@ for unit in "${units[@]}"; do
     hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
     splitnets -ports
     opt_clean
+    setparam -unset ADDR_W -unset DATA_W -unset WORDS t:${sram}
     write_verilog -noattr -noexpr ${out}/netlist.v" >/dev/null 2>&1; then
     echo "${unit}: FAIL, synthesis stopped, see ${out}/yosys.log"
     status=1
