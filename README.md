@@ -80,21 +80,21 @@ testbenches. Synthesis figures are before placement.
 |---|---|---|---|
 | Empty-event latency, idle chip, one lane | 27 cycles | at most 64 | `make test` (`top_empty_event`) |
 | Empty-event latency, idle chip, four lanes | 24 cycles | at most 64 | `make test` (`top_empty_event`) |
-| Payload utilization, four lanes, 1e-3 random clusters, plain | UTIL_PLAIN | at least 90 % | `make test` (`top_utilization`) |
-| Payload utilization, four lanes, 1e-3 random clusters, binary tree | UTIL_TREE | at least 90 % | `make test` (`top_utilization`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | POWER_LOW of all flops | at most 15 % | `make test` (`top_power_low_occ`) |
-| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | POWER_HIGH of all flops | none | `make test` (`top_power_high_occ`) |
+| Payload utilization, four lanes, 1e-3 random clusters, plain | 98.1 % | at least 90 % | `make test` (`top_utilization`) |
+| Payload utilization, four lanes, 1e-3 random clusters, binary tree | 95.4 % | at least 90 % | `make test` (`top_utilization`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 3.77 % of all flops | at most 15 % | `make test` (`top_power_low_occ`) |
+| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 31.0 % of all flops | none | `make test` (`top_power_high_occ`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
-| Event builder, regions per cycle, mixed segments, views refilled at once | BUILDER_RATE | well above 2.3 | `make test` (`unit_event_builder`) |
+| Event builder, regions per cycle, mixed segments, views refilled at once | 3.40 (3.29 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | Line and branch coverage of the RTL (Verilator's points) | 99.7 % (615 of 617) | 90 % | `make coverage` |
-| Planted faults killed | MUTANT_FIG | all, at most two waived | `make mutants` |
-| Formal checks | FORMAL_FIG | all pass | `make formal` |
+| Planted faults killed | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waived.txt`) | all, at most two waived | `make mutants` |
+| Formal checks | 15 of 15 tasks pass (6 unbounded proofs, 4 bounded at depth 6 to 24, 5 covers) | all pass | `make formal` |
 | Whole block: cells, area (before the skid buffers) | 401,472 cells, 6.78 mm^2 with 2.24 mm^2 of SRAM | none | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner (before the skid buffers) | -82.8 ns | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner | UNIT_TIMING | at least 0 | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner | event builder -1.40 ns; every other unit met, from +2.37 ns (column sequencer) to +8.01 ns (command decoder), EoC buffer +4.35 ns with the SRAM macro as a black box | at least 0 | `make unit-timing` |
 
 ## Known issues
 
@@ -103,10 +103,15 @@ or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
 - Timing. The whole block was synthesized once, before the skid buffers went
-  in, with a worst setup slack of -82.8 ns at the slow corner (`make synth`),
-  on a ready chain that ran from the assembler back into the EoC buffers.
-  The skid buffers cut that chain. BUILDER_TIMING_LINE
-  The whole block has not been synthesized again since.
+  in, with a worst setup slack of -82.8 ns at the slow corner (`make
+  synth`), on a ready chain that ran from the assembler back into the EoC
+  buffers. The skid buffers cut that chain. A per-unit run (`make
+  unit-timing`) then found the event builder's select stage at -11.67 ns; it
+  was restructured with a queue per group and a parallel group pick, and now
+  misses by 1.40 ns, on a path from its head ITAG compare through the pick
+  into the queue's shift mux. Every other unit meets 12.5 ns alone. This was
+  the first of two attempts at the clock. The whole block has not been
+  synthesized again since.
 - Area. The block synthesizes to about 400,000 cells, about four times the
   expected size. The eight EoC buffers (write queue, prefetch and their
   realignment) take about half of the logic.
@@ -128,13 +133,16 @@ or a weakness found, with its reason. No test is in
   region in the cycle after a segment end (the column latency guarantees
   it). A faster column would let a burst of truncated ends drop a region
   that fits, flagged and counted.
-- Formal. FORMAL_LINE
-- The top-level testbench does not pass slang, because the design package and
-  the testbench package define some of the same names. Verilator builds it.
+- Formal. The EoC buffer's formal check is a bounded proof at depth 9, which
+  ends before a row makes the round trip through the SRAM macro; 64 triggers
+  in flight is reached only by the unbounded proof, not by a cover trace.
+- The top-level testbench does not pass slang, because the design package
+  and the testbench package define some of the same names. Verilator builds
+  it.
 - The scoreboard predicts an overflow cause coarsely (a segment over 500
   regions or a watermark below 192), and compares each stream against every
   hit limit written during the test, because format markers do not carry the
   hit limit.
-- Later work from the requirements is not built: per-region ToT histograms, a
-  self-triggered mode, the aggregation input, parity on the EoC buffers, a
+- Later work from the requirements is not built: per-region ToT histograms,
+  a self-triggered mode, the aggregation input, parity on the EoC buffers, a
   PRBS generator and a fine-time field.
