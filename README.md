@@ -88,7 +88,7 @@ testbenches. Synthesis figures are before placement.
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.40 (3.29 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 99.7 % (615 of 617) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's points) | 99.7 % (643 of 645) | 90 % | `make coverage` |
 | Planted faults killed | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waived.txt`) | all, at most two waived | `make mutants` |
 | Formal checks | 15 of 15 tasks pass (6 unbounded proofs, 4 bounded at depth 6 to 24, 5 covers) | all pass | `make formal` |
 | Whole block: cells, area (before the skid buffers) | 401,472 cells, 6.78 mm^2 with 2.24 mm^2 of SRAM | none | `make synth` |
@@ -122,7 +122,7 @@ or a weakness found, with its reason. No test is in
   start from X in Icarus), and the upset test has not been repeated on it.
 - `make power` is not built: the OpenSTA power figures from a simulation VCD
   at 1e-6 and 1e-3 are missing. The clock-enabled flop fraction is measured.
-- Coverage counts Verilator's line and branch points, which are coarse (617
+- Coverage counts Verilator's line and branch points, which are coarse (645
   points for the whole RTL). The test plan's cover points are not yet
   written as covergroups or cover properties. Two branches of the sequencer
   are not reached: its timer saturating at 255 cycles and its error count
