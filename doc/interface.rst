@@ -626,6 +626,8 @@ Where requests meet
        counted, and the segment flagged truncated
    * - counter write and increment in one cycle
      - the counter reads zero afterwards
+   * - register write and an upset of one of its copies in one cycle
+     - the write loads all three copies, and ``SEU_CORRECTED`` counts one
    * - register write during a stream
      - takes effect at the next stream admitted
    * - lane-count change with blocks queued

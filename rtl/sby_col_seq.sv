@@ -35,7 +35,7 @@ module sby_col_seq
     input  logic        [    EOC_FREE_W-1:0]               i_free_slots,
     // COUNTS AND CLOCK REQUEST
     output logic        [               2:0]               o_timeouts,
-    output logic        [               2:0]               o_errors,
+    output logic        [  COL_ERRORS_W-1:0]               o_errors,
     output logic                                           o_clk_req
 );
 
@@ -43,8 +43,6 @@ module sby_col_seq
   localparam int unsigned SEGS = 2;  // probes in flight
   localparam int unsigned TIMER_W = 8;
   localparam int unsigned COUNT_W = 3;
-  localparam int unsigned SUM_W = COUNT_W + 1;
-  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   // One ITAGL of the group from its probe to its seg_end write.
   typedef struct packed {
@@ -126,6 +124,8 @@ module sby_col_seq
   logic        [   COLS-1:0]           beat_take;
   logic        [   COLS-1:0]           beat_ignore;
   logic        [   COLS-1:0]           beat_error;
+  logic        [COUNT_W-1:0]           stat_errors;
+  logic        [COUNT_W-1:0]           beat_errors;
   logic                                read_beat;
   logic                                read_take;
   logic                                read_last;
@@ -143,7 +143,6 @@ module sby_col_seq
   logic                                probe_go;
   seg_t                                seg_new;
   seg_t        [   SEGS-1:0]           seg_upd;
-  logic        [  SUM_W-1:0]           error_sum;
   logic        [   SEGS-1:0]           seg_waiting;
 
   // ANSWER CLASSIFICATION
@@ -162,8 +161,7 @@ module sby_col_seq
       stat_ignore[c] = itag_older(i_stat_itag[c], open_ptr) ||
           (seg_r[0].valid && seg_r[0].aborted[c] && (i_stat_itag[c] == seg_r[0].itag)) ||
           (seg_r[1].valid && seg_r[1].aborted[c] && (i_stat_itag[c] == seg_r[1].itag));
-      stat_error[c] = i_stat_valid[c] && !stat_match[0][c] && !stat_match[1][c] &&
-          !stat_ignore[c] && !i_clear;
+      stat_error[c] = i_stat_valid[c] && !stat_match[0][c] && !stat_match[1][c] && !stat_ignore[c];
     end
   end
 
@@ -176,7 +174,7 @@ module sby_col_seq
       beat_take[c] = beat_of_read[c] && (!read_seen_r || (i_beat_qrow[c] > read_qrow_r));
       beat_ignore[c] = itag_older(i_beat_itag[c], open_ptr) ||
           (seg_r[0].valid && seg_r[0].aborted[c] && (i_beat_itag[c] == seg_r[0].itag));
-      beat_error[c] = i_beat_valid[c] && !beat_take[c] && !beat_ignore[c] && !i_clear;
+      beat_error[c] = i_beat_valid[c] && !beat_take[c] && !beat_ignore[c];
     end
   end
 
@@ -207,8 +205,9 @@ module sby_col_seq
   assign o_abort_itag = (seg_abort[1] != '0) ? seg_r[1].itag : seg_r[0].itag;
   assign o_timeouts   = count_ones(o_abort);
 
-  assign error_sum    = SUM_W'(count_ones(stat_error)) + SUM_W'(count_ones(beat_error));
-  assign o_errors     = (error_sum > SUM_W'(COUNT_MAX)) ? COUNT_MAX : error_sum[COUNT_W-1:0];
+  assign stat_errors  = count_ones(stat_error);
+  assign beat_errors  = count_ones(beat_error);
+  assign o_errors     = COL_ERRORS_W'(stat_errors) + COL_ERRORS_W'(beat_errors);
 
   // READ ISSUE
   // Columns are read in order, so a column with hits waits for every column
@@ -424,6 +423,9 @@ module sby_col_seq
 
   a_timeouts_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timeouts <= COUNT_W'(COLS));
+
+  a_errors_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_errors <= COL_ERRORS_W'(2 * COLS));
 
   a_write_in_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid_nxt |-> seg_r[0].valid);

@@ -13,6 +13,7 @@ package sby_pkg;
   localparam int unsigned HITMAP_W = 16;  // bit i is pixel (i / 8, i % 8)
   localparam int unsigned TOT_W = 4;
   localparam int unsigned TOTS_W = 64;  // nibble i is the ToT of pixel i
+  localparam int unsigned COL_ERRORS_W = 4;  // 0 to 12 answers and beats dropped per group
 
   // TAGS
   localparam int unsigned TAG_W = 8;  // trigger tag, carried by the stream
@@ -20,6 +21,7 @@ package sby_pkg;
   localparam int unsigned ITAGL_W = 7;  // ITAG with its lap bit on top
   localparam int unsigned MAX_IN_FLIGHT = 64;
   localparam int unsigned IN_FLIGHT_W = 7;
+  localparam int unsigned SEU_COUNT_W = 7;  // 0 to 66 trigger manager registers repaired
 
   // COMMAND SYMBOLS
   localparam logic [7:0] SYM_IDLE = 8'h6A;

@@ -2,34 +2,34 @@
 module sby_regs
   import sby_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_wr,
-    input  logic                                 i_rd,
-    input  logic          [ REG_ADDR_W-1:0]      i_addr,
-    input  logic          [ REG_DATA_W-1:0]      i_wdata,
-    output sby_cfg_t                             o_cfg,
-    input  logic                                 i_trig_accepted,
-    input  logic                                 i_trig_refused,
-    input  logic          [ NUM_GROUPS-1:0]      i_eoc_overflow,
-    input  logic          [ NUM_GROUPS-1:0][2:0] i_col_timeouts,
-    input  logic          [ NUM_GROUPS-1:0][2:0] i_col_errors,
-    input  logic                                 i_hit_limit_trunc,
-    input  logic                                 i_cmd_error,
-    input  logic                                 i_trig_seu,
-    input  logic          [IN_FLIGHT_W-1:0]      i_in_flight,
-    input  logic                                 i_cmd_locked,
-    output logic                                 o_rb_valid,
-    output sby_readback_t                        o_rb,
-    input  logic                                 i_rb_full,
-    output logic                                 o_clk_req
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_wr,
+    input  logic                                              i_rd,
+    input  logic          [ REG_ADDR_W-1:0]                   i_addr,
+    input  logic          [ REG_DATA_W-1:0]                   i_wdata,
+    output sby_cfg_t                                          o_cfg,
+    input  logic                                              i_trig_accepted,
+    input  logic                                              i_trig_refused,
+    input  logic          [ NUM_GROUPS-1:0]                   i_eoc_overflow,
+    input  logic          [ NUM_GROUPS-1:0][             2:0] i_col_timeouts,
+    input  logic          [ NUM_GROUPS-1:0][COL_ERRORS_W-1:0] i_col_errors,
+    input  logic                                              i_hit_limit_trunc,
+    input  logic                                              i_cmd_error,
+    input  logic          [SEU_COUNT_W-1:0]                   i_trig_seu,
+    input  logic          [IN_FLIGHT_W-1:0]                   i_in_flight,
+    input  logic                                              i_cmd_locked,
+    output logic                                              o_rb_valid,
+    output sby_readback_t                                     o_rb,
+    input  logic                                              i_rb_full,
+    output logic                                              o_clk_req
 );
 
   localparam int unsigned FORMAT_W = 3 + CHIPID_W;  // tree, ToT and chip-ID enables, chip ID
   localparam int unsigned TIMEOUT_W = 8;
   localparam int unsigned PERIOD_W = 8;
   localparam int unsigned CNT_W = REG_DATA_W;
-  localparam int unsigned INC_W = 6;  // up to 8 groups x 6 columns per cycle
+  localparam int unsigned INC_W = 7;  // up to 8 groups x 12 column errors per cycle
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   // Configuration registers, one TMR register each
@@ -350,7 +350,7 @@ module sby_regs
   a_col_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cnt_inc[CNT_COL_TIMEOUTS] <= INC_W'(NUM_GROUPS * CCOL_PER_GROUP) &&
-        cnt_inc[CNT_COL_ERRORS] <= INC_W'(NUM_GROUPS * CCOL_PER_GROUP));
+        cnt_inc[CNT_COL_ERRORS] <= INC_W'(2 * NUM_GROUPS * CCOL_PER_GROUP));
   a_format_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lanes_q != 2'd3 && eps_q >= EPS_W'(1) && eps_q <= EPS_W'(MAX_EPS) &&

@@ -59,7 +59,7 @@ module sby_top
   logic [BEAT_SLOTS-1:0][TAG_W-1:0] tag_rd_tag;
   logic trig_accepted;
   logic trig_refused;
-  logic trig_seu;
+  logic [SEU_COUNT_W-1:0] trig_seu;
 
   // CONFIGURATION AND READ-BACK
   sby_cfg_t cfg;
@@ -78,7 +78,7 @@ module sby_top
   logic [NUM_GROUPS-1:0] eoc_empty;
   logic [NUM_GROUPS-1:0] eoc_overflow;
   logic [NUM_GROUPS-1:0][2:0] col_timeouts;
-  logic [NUM_GROUPS-1:0][2:0] col_errors;
+  logic [NUM_GROUPS-1:0][COL_ERRORS_W-1:0] col_errors;
 
   // BACK END
   logic hit_limit_trunc;

@@ -16,11 +16,12 @@ module sby_trigger_mgr
     output itagl_t                               o_mat_trig_itag,
     output logic                                 o_accepted,
     output logic                                 o_refused,
-    output logic                                 o_seu_corrected,
+    output logic   [SEU_COUNT_W-1:0]             o_seu_corrected,
     output logic                                 o_clk_req
 );
 
   localparam int unsigned TABLE_DEPTH = MAX_IN_FLIGHT;
+  localparam int unsigned PROTECTED = TABLE_DEPTH + 2;  // tag entries and both pointers
 
   itagl_t alloc_ptr;
   itagl_t retire_ptr;
@@ -35,6 +36,8 @@ module sby_trigger_mgr
   logic [TABLE_DEPTH-1:0] tag_we;
   logic [TABLE_DEPTH-1:0][TAG_W-1:0] tag_q;
   logic [TABLE_DEPTH-1:0] tag_disagree;
+  logic [PROTECTED-1:0] disagree;
+  logic [SEU_COUNT_W-1:0] seu_count;
 
   logic mat_trig_r;
   itagl_t mat_trig_itag_r;
@@ -122,11 +125,22 @@ module sby_trigger_mgr
   assign o_mat_trig_itag = mat_trig_itag_r;
   assign o_accepted = o_mat_trig;
   assign o_refused = refused_r;
-  assign o_seu_corrected = alloc_disagree || retire_disagree || (|tag_disagree);
+  assign o_seu_corrected = seu_count;
+
+  // UPSET COUNT
+  // One per repaired register, not one per cycle.
+  assign disagree = {tag_disagree, retire_disagree, alloc_disagree};
+
+  always_comb begin
+    seu_count = '0;
+    for (int r = 0; r < PROTECTED; r++) begin
+      seu_count = seu_count + SEU_COUNT_W'(disagree[r]);
+    end
+  end
 
   // CLOCK REQUEST
   assign o_clk_req = i_trig_valid || (i_retire_cnt != '0) || mat_trig_r || refused_r ||
-      o_seu_corrected;
+      (disagree != '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -148,7 +162,7 @@ module sby_trigger_mgr
   a_strobes_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_clk_req |-> !mat_trig_r && !refused_r && alloc_nxt == alloc_ptr &&
-        retire_nxt == retire_ptr && tag_we == '0 && !o_seu_corrected);
+        retire_nxt == retire_ptr && tag_we == '0 && disagree == '0);
 `endif
 
 endmodule

@@ -2,7 +2,8 @@
 module fv_trigger_mgr
   import sby_pkg::*;
 #(
-    parameter int unsigned UPSET_SEL_W = 7
+    parameter int unsigned UPSET_SEL_W = 7,
+    parameter int unsigned PAIR_SEL_W  = 2
 ) (
     input logic                                 i_clk,
     input logic                                 i_rst_n,
@@ -11,7 +12,8 @@ module fv_trigger_mgr
     input logic [           2:0]                i_retire_cnt,
     input logic [BEAT_SLOTS-1:0][   ITAG_W-1:0] i_tag_rd_itag,
     input logic [    ITAG_W-1:0]                i_watch_itag,  // held constant
-    input logic [UPSET_SEL_W-1:0]               i_upset_sel    // one copy bit flipped, 0 for none
+    input logic [UPSET_SEL_W-1:0]               i_upset_sel,   // one copy bit flipped, 0 for none
+    input logic [ PAIR_SEL_W-1:0]               i_pair_sel     // a second upset in the same cycle
 );
 
   localparam int unsigned UPSET_SITES = 90;  // mutate sites of the .sby script
@@ -24,7 +26,7 @@ module fv_trigger_mgr
   itagl_t mat_trig_itag;
   logic accepted;
   logic refused;
-  logic seu_corrected;
+  logic [SEU_COUNT_W-1:0] seu_corrected;
   logic clk_req;
 
   // DUT
@@ -56,6 +58,10 @@ module fv_trigger_mgr
   logic expect_refuse_r;
   logic upset;
   logic upset_r;
+  logic pair_upset;
+  logic pair_upset_r;
+  logic [1:0] upset_reg;  // alloc, retire, tag 0, tag 1
+  logic [1:0] pair_reg;
   logic expect_accept;
   logic expect_refuse;
   logic [ITAG_W-1:0] watch_distance;
@@ -65,6 +71,27 @@ module fv_trigger_mgr
   logic [TAG_W-1:0] watch_tag_r;
 
   assign upset = i_upset_sel != '0;
+  assign pair_upset = i_pair_sel != '0;
+
+  // Register of each upset site, in the order of the mutate commands
+  always_comb begin
+    if (i_upset_sel <= UPSET_SEL_W'(21)) begin
+      upset_reg = 2'd0;
+    end else if (i_upset_sel <= UPSET_SEL_W'(42)) begin
+      upset_reg = 2'd1;
+    end else if (i_upset_sel <= UPSET_SEL_W'(66)) begin
+      upset_reg = 2'd2;
+    end else begin
+      upset_reg = 2'd3;
+    end
+
+    unique case (i_pair_sel)
+      2'd1: pair_reg = 2'd1;
+      2'd2: pair_reg = 2'd3;
+      default: pair_reg = 2'd0;
+    endcase
+  end
+
   assign expect_accept = i_trig_valid && (expect_in_flight_r < IN_FLIGHT_W'(MAX_IN_FLIGHT));
   assign expect_refuse = i_trig_valid && !expect_accept;
 
@@ -81,6 +108,7 @@ module fv_trigger_mgr
       expect_accept_r      <= 1'b0;
       expect_refuse_r      <= 1'b0;
       upset_r              <= 1'b0;
+      pair_upset_r         <= 1'b0;
       watch_live_r         <= 1'b0;
     end else begin
       expect_in_flight_r <= expect_in_flight_r + IN_FLIGHT_W'(expect_accept) -
@@ -93,6 +121,7 @@ module fv_trigger_mgr
       expect_accept_r <= expect_accept;
       expect_refuse_r <= expect_refuse;
       upset_r <= upset;
+      pair_upset_r <= pair_upset;
       if (watch_alloc) begin
         watch_live_r <= 1'b1;
       end else if (watch_retire) begin
@@ -114,7 +143,8 @@ module fv_trigger_mgr
   // PROPERTIES
 `ifdef FORMAL
   // The upset sites are added by the mutate commands of the .sby script: every
-  // bit of the three copies of both pointers and of tag entries 0 and 1.
+  // bit of the three copies of both pointers and of tag entries 0 and 1, and
+  // three more sites for a second upset in another register in the same cycle.
   logic first_r = 1'b1;
   logic live_r = 1'b0;
   logic [ITAG_W-1:0] watch_itag_r;
@@ -142,7 +172,9 @@ module fv_trigger_mgr
   m_upset_site :
   assume property (@(posedge i_clk) i_upset_sel <= UPSET_SEL_W'(UPSET_SITES));
   m_upset_single :
-  assume property (@(posedge i_clk) !upset || (i_rst_n && !seu_corrected));
+  assume property (@(posedge i_clk) !(upset || pair_upset) || (i_rst_n && seu_corrected == '0));
+  m_upset_apart :
+  assume property (@(posedge i_clk) !(upset && pair_upset && upset_reg == pair_reg));
 
 `ifdef FV_RESET_OUTPUTS
   a_no_strobe_in_reset :
@@ -167,12 +199,15 @@ module fv_trigger_mgr
   assert property (@(posedge i_clk) !live_r || !mat_trig || mat_trig_itag == expect_strobe_itag_r);
   a_tag_read :
   assert property (@(posedge i_clk) !live_r || (&watch_read_ok));
-  a_seu_flag :
-  assert property (@(posedge i_clk) !live_r || seu_corrected == upset_r);
+  a_seu_count :
+  assert property (@(posedge i_clk) !live_r ||
+      seu_corrected == SEU_COUNT_W'(upset_r) + SEU_COUNT_W'(pair_upset_r));
 `endif
 
   c_accept_after_retire :
   cover property (@(posedge i_clk) live_r && upset_r && retire_ptr != '0 && accepted);
+  c_two_upsets :
+  cover property (@(posedge i_clk) live_r && seu_corrected == SEU_COUNT_W'(2));
   c_watch_read :
   cover property (@(posedge i_clk) live_r && watch_live_r && upset_r && watch_tag_r != '0 &&
       i_tag_rd_itag[BEAT_SLOTS-1] == i_watch_itag);

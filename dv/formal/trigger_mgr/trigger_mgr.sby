@@ -114,6 +114,9 @@ mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_cop
 mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy2.value_r -port D -portbit 5 -ctrl i_upset_sel 7 88
 mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy2.value_r -port D -portbit 6 -ctrl i_upset_sel 7 89
 mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy2.value_r -port D -portbit 7 -ctrl i_upset_sel 7 90
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.u_retire_ptr.u_copy1.value_r -port D -portbit 3 -ctrl i_pair_sel 2 1
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy0.value_r -port D -portbit 5 -ctrl i_pair_sel 2 2
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.u_alloc_ptr.u_copy2.value_r -port D -portbit 0 -ctrl i_pair_sel 2 3
 
 [files]
 ../../../rtl/sby_pkg.sv
