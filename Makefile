@@ -19,7 +19,8 @@ all: lint elab test
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(SIM_F) rtl/sby_lint.vlt --top-module sby_top
 	slang -f $(SIM_F) --top sby_top -q
-	@echo "lint: verilator -Wall and slang clean"
+	slang -f $(SIM_F) -f dv/tb/files.f --top tb_top -q
+	@echo "lint: verilator -Wall and slang clean, top-level testbench slang clean"
 
 # ELABORATION
 elab:
@@ -53,7 +54,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_build,$(u))))
 build-top:
 	@mkdir -p $(BUILD)/top
 	@echo "building tb_top"
-	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -f $(SIM_F) -f dv/tb/files.f --top-module tb_top \
+	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -f $(SIM_F) -f dv/tb/sim.f --top-module tb_top \
 	  >$(BUILD)/top.build.log 2>&1 \
 	  || { echo "build of tb_top failed, see $(BUILD)/top.build.log"; tail -20 $(BUILD)/top.build.log; exit 1; }
 

@@ -40,7 +40,7 @@ build_one() {
 }
 
 pids=()
-build_one top -f dv/tb/files.f --top-module tb_top &
+build_one top -f dv/tb/sim.f --top-module tb_top &
 pids+=($!)
 for unit in "${units[@]}"; do
   build_one "${unit}" -f "dv/unit/${unit}/files.f" --top-module "tb_${unit}" &

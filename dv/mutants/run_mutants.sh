@@ -20,7 +20,7 @@ run_one() {
   local args=""
   if [[ ${test} == top_* ]]; then
     top=tb_top
-    files=dv/tb/files.f
+    files=dv/tb/sim.f
     args="+TEST=${test#top_}"
   fi
   rm -rf "${dir}"

@@ -5,5 +5,3 @@ dv/tb/sby_tb_matrix.sv
 dv/tb/sby_tb_serializer.sv
 dv/tb/sby_tb_tests.sv
 dv/tb/tb_top.sv
-dv/model/sby_model.c
-dv/model/sby_dpi.c

@@ -1,4 +1,3 @@
-`timescale 1ns / 1ps
 // Command port driver with its own model of the decoder rules.
 module sby_tb_cmd_driver (
     input  logic       i_clk,
@@ -14,7 +13,7 @@ module sby_tb_cmd_driver (
   int  value;
 
   initial begin
-    o_cmd   = SYM_IDLE;
+    o_cmd   = SYMBOL_IDLE;
     o_rst_n = 1'b0;
   end
 
@@ -22,7 +21,7 @@ module sby_tb_cmd_driver (
   always @(negedge i_clk) begin
     byte next_symbol;
     bit  next_rst_n;
-    next_symbol = SYM_IDLE;
+    next_symbol = SYMBOL_IDLE;
     next_rst_n  = o_rst_n;
     if (cmd_symbols.size() > 0) begin
       next_symbol = cmd_symbols.pop_front();
@@ -38,16 +37,16 @@ module sby_tb_cmd_driver (
   function automatic void command_error(byte symbol);
     cmd_errors++;
     needed = 0;
-    cmd_locked = (symbol == SYM_SYNC);
+    cmd_locked = (symbol == SYMBOL_SYNC);
   endfunction
 
   function automatic void command_done();
     value = 0;
     foreach (nibbles[i]) value = (value << 4) | nibbles[i];
     case (header)
-      SYM_TRIG: sb.on_trigger_cmd(value & 'hFF, cycle, 1'b1);
-      SYM_RD:   void'(sb.on_read_cmd(value & 'hFF));
-      SYM_WR:   sb.on_write_cmd((value >> 16) & 'hFF, value & 'hFFFF);
+      SYMBOL_TRIGGER: sb.on_trigger_cmd(value & 'hFF, cycle, 1'b1);
+      SYMBOL_READ:   void'(sb.on_read_cmd(value & 'hFF));
+      SYMBOL_WRITE:   sb.on_write_cmd((value >> 16) & 'hFF, value & 'hFFFF);
       default:  ;
     endcase
   endfunction
@@ -57,16 +56,16 @@ module sby_tb_cmd_driver (
       cmd_locked = 0;
       needed = 0;
     end else if (!cmd_locked) begin
-      if (o_cmd == SYM_SYNC) cmd_locked = 1;
+      if (o_cmd == SYMBOL_SYNC) cmd_locked = 1;
     end else if (needed == 0) begin
       case (o_cmd)
-        SYM_IDLE, SYM_SYNC, SYM_CLR: ;
-        SYM_TRIG, SYM_RD: begin
+        SYMBOL_IDLE, SYMBOL_SYNC, SYMBOL_CLEAR: ;
+        SYMBOL_TRIGGER, SYMBOL_READ: begin
           header = o_cmd;
           needed = 2;
           nibbles.delete();
         end
-        SYM_WR: begin
+        SYMBOL_WRITE: begin
           header = o_cmd;
           needed = 6;
           nibbles.delete();
@@ -80,6 +79,6 @@ module sby_tb_cmd_driver (
     end else begin
       command_error(o_cmd);
     end
-    if (o_cmd != SYM_IDLE || !o_rst_n) last_activity = cycle;
+    if (o_cmd != SYMBOL_IDLE || !o_rst_n) last_activity = cycle;
   end
 endmodule

@@ -1,4 +1,3 @@
-`timescale 1ns / 1ps
 // Pixel matrix model: marks the hits of each trigger and answers the 48 column buses.
 module sby_tb_matrix (
     input  logic              i_clk,
@@ -25,17 +24,17 @@ module sby_tb_matrix (
   import sby_tb_pkg::*;
 
   // MARKS AND PENDING ANSWERS
-  sby_tb_region_t marks[NUM_ITAGL*NUM_CCOL][$];
-  int status_itagl[NUM_CCOL][$];
-  bit status_hits[NUM_CCOL][$];
-  longint status_request[NUM_CCOL][$];
-  longint status_due[NUM_CCOL][$];
-  sby_tb_trigger status_use[NUM_CCOL][$];
-  longint hold_until[NUM_CCOL];
-  longint last_status_due[NUM_CCOL];
-  bit emitted_status[NUM_CCOL];
-  bit answered_hits[NUM_CCOL][NUM_ITAGL];
-  sby_tb_drain drains[NUM_CCOL][$];
+  sby_tb_region_t marks[NUM_ITAGL*MATRIX_CCOLS][$];
+  int status_itagl[MATRIX_CCOLS][$];
+  bit status_hits[MATRIX_CCOLS][$];
+  longint status_request[MATRIX_CCOLS][$];
+  longint status_due[MATRIX_CCOLS][$];
+  sby_tb_trigger status_use[MATRIX_CCOLS][$];
+  longint hold_until[MATRIX_CCOLS];
+  longint last_status_due[MATRIX_CCOLS];
+  bit emitted_status[MATRIX_CCOLS];
+  bit answered_hits[MATRIX_CCOLS][NUM_ITAGL];
+  sby_tb_drain drains[MATRIX_CCOLS][$];
   sby_tb_trigger use_of[NUM_ITAGL];
 
   initial begin
@@ -50,6 +49,9 @@ module sby_tb_matrix (
     o_col_beat_last = '0;
     foreach (hold_until[c]) hold_until[c] = 0;
     foreach (beat_cycle[c]) beat_cycle[c] = -1;
+    foreach (probe_cycle[c]) probe_cycle[c] = -1;
+    foreach (read_cycle[c]) read_cycle[c] = -1;
+    foreach (abort_cycle[c]) abort_cycle[c] = -1;
     foreach (last_status_due[c]) last_status_due[c] = 0;
   end
 
@@ -67,7 +69,7 @@ module sby_tb_matrix (
 
   function automatic void drop_everything();
     foreach (marks[i]) marks[i].delete();
-    for (int c = 0; c < NUM_CCOL; c++) begin
+    for (int c = 0; c < MATRIX_CCOLS; c++) begin
       while (status_itagl[c].size() > 0) drop_status(c, 0);
       drains[c].delete();
       hold_until[c] = 0;
@@ -82,10 +84,10 @@ module sby_tb_matrix (
       ref logic [47:0][15:0] beat_hitmap, ref logic [47:0][63:0] beat_tot,
       ref logic [47:0] beat_last);
     int other;
-    drain.use_of.cause_column_error = 1;
+    drain.use_of.error_column(column);
     case (beat_error_kind)
       BEAT_ERROR_SECOND_COLUMN: begin
-        other = (column / CCOL_PER_GROUP) * CCOL_PER_GROUP + (column % CCOL_PER_GROUP + 1) % CCOL_PER_GROUP;
+        other = (column / GROUP_CCOLS) * GROUP_CCOLS + (column % GROUP_CCOLS + 1) % GROUP_CCOLS;
         beat_valid[other] = 1'b1;
         beat_itag[other] = beat_itag[column];
         beat_qrow[other] = beat_qrow[column];
@@ -119,9 +121,10 @@ module sby_tb_matrix (
     logic [47:0] beat_last;
     sby_tb_drain drain;
     sby_tb_region_t region;
-    sby_tb_trigger beat_use[NUM_CCOL];
+    sby_tb_trigger beat_use[MATRIX_CCOLS];
     int stray;
     int column;
+    int read_column;
     stat_valid = '0;
     stat_hits = '0;
     stat_itag = '0;
@@ -131,7 +134,8 @@ module sby_tb_matrix (
     beat_hitmap = '0;
     beat_tot = '0;
     beat_last = '0;
-    for (int c = 0; c < NUM_CCOL; c++) begin
+    foreach (beat_use[c]) beat_use[c] = null;
+    for (int c = 0; c < MATRIX_CCOLS; c++) begin
       emitted_status[c] = 0;
       if (status_due[c].size() > 0 && status_due[c][0] <= cycle && cycle >= hold_until[c]) begin
         stat_valid[c] = 1'b1;
@@ -169,8 +173,8 @@ module sby_tb_matrix (
     // Stray copy of the group's beat on another column, at a chosen cycle
     if (stray_beat_cycle == cycle) begin
       stray = stray_beat_ccol - 1;
-      for (int k = 0; k < CCOL_PER_GROUP; k++) begin
-        column = (stray / CCOL_PER_GROUP) * CCOL_PER_GROUP + k;
+      for (int k = 0; k < GROUP_CCOLS; k++) begin
+        column = (stray / GROUP_CCOLS) * GROUP_CCOLS + k;
         if (column != stray && beat_valid[column] && !beat_valid[stray]) begin
           beat_valid[stray] = 1'b1;
           beat_itag[stray] = beat_itag[column];
@@ -178,15 +182,45 @@ module sby_tb_matrix (
           beat_hitmap[stray] = beat_hitmap[column];
           beat_tot[stray] = beat_tot[column];
           beat_last[stray] = 1'b0;
-          beat_use[column].cause_column_error = 1;
+          beat_use[column].error_column(column);
           stray_beat_sent = cycle;
         end
       end
     end
 
-    for (int g = 0; g < NUM_GROUPS; g++)
-    if (stat_valid[g*CCOL_PER_GROUP+:CCOL_PER_GROUP] != 0 &&
-        beat_valid[g*CCOL_PER_GROUP+:CCOL_PER_GROUP] != 0)
+    // Burst of bus errors in one group and one cycle: a status answer with a
+    // wrong ITAGL on every column without a real one, and with burst_beats a
+    // copy of the read column's beat on every other column
+    if (burst_cycle == cycle) begin
+      read_column = -1;
+      for (int k = 0; k < GROUP_CCOLS; k++)
+      if (beat_valid[burst_group*GROUP_CCOLS+k] && beat_use[burst_group*GROUP_CCOLS+k] != null)
+        read_column = burst_group * GROUP_CCOLS + k;
+      if (read_column < 0) tb_fail($sformatf("no beat in group %0d for the burst", burst_group));
+      for (int k = 0; k < GROUP_CCOLS; k++) begin
+        column = burst_group * GROUP_CCOLS + k;
+        if (!stat_valid[column]) begin
+          stat_valid[column] = 1'b1;
+          stat_hits[column]  = 1'b1;
+          stat_itag[column]  = 7'(burst_status_itagl);
+          burst_errors++;
+        end
+        if (burst_beats && column != read_column && !beat_valid[column]) begin
+          beat_valid[column] = 1'b1;
+          beat_itag[column] = beat_itag[read_column];
+          beat_qrow[column] = beat_qrow[read_column];
+          beat_hitmap[column] = beat_hitmap[read_column];
+          beat_tot[column] = beat_tot[read_column];
+          beat_last[column] = 1'b0;
+          burst_errors++;
+        end
+      end
+      beat_use[read_column].error_column(read_column);
+    end
+
+    for (int g = 0; g < COLUMN_GROUPS; g++)
+    if (stat_valid[g*GROUP_CCOLS+:GROUP_CCOLS] != 0 &&
+        beat_valid[g*GROUP_CCOLS+:GROUP_CCOLS] != 0)
       overlap_cycles++;
     if (stat_valid != 0 || beat_valid != 0) last_activity = cycle;
     o_col_stat_valid  <= stat_valid;
@@ -215,8 +249,8 @@ module sby_tb_matrix (
     trig = sb.trigger_slot(cycle, i_mat_trig, int'(i_mat_trig_itag));
     if (trig != null) begin
       itagl = trig.itagl;
-      for (int c = 0; c < NUM_CCOL; c++) begin
-        if (marks[itagl*NUM_CCOL+c].size() != 0)
+      for (int c = 0; c < MATRIX_CCOLS; c++) begin
+        if (marks[itagl*MATRIX_CCOLS+c].size() != 0)
           tb_fail(
               $sformatf(
               "ITAGL %0d allocated while ccol %0d still holds marks of its last use", itagl, c + 1
@@ -229,18 +263,18 @@ module sby_tb_matrix (
       end
       use_of[itagl] = trig;
       foreach (trig.regions[i])
-      marks[itagl*NUM_CCOL+trig.regions[i].ccol-1].push_back(trig.regions[i]);
+      marks[itagl*MATRIX_CCOLS+trig.regions[i].ccol-1].push_back(trig.regions[i]);
     end
 
     // Probes
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int g = 0; g < COLUMN_GROUPS; g++) begin
       if (!i_col_probe[g]) continue;
       itagl = int'(i_col_probe_itag[g]);
       if (use_of[itagl] == null)
         tb_fail($sformatf("group %0d probes ITAGL %0d, which no trigger strobe has marked", g, itagl
                 ));
-      for (int k = 0; k < CCOL_PER_GROUP; k++) begin
-        column = g * CCOL_PER_GROUP + k;
+      for (int k = 0; k < GROUP_CCOLS; k++) begin
+        column = g * GROUP_CCOLS + k;
         outstanding = status_due[column].size() + int'(emitted_status[column]);
         if (outstanding >= 2)
           tb_fail($sformatf("group %0d probes ITAGL %0d with two probes outstanding", g, itagl));
@@ -248,10 +282,11 @@ module sby_tb_matrix (
         if (due <= last_status_due[column]) due = last_status_due[column] + 1;
         last_status_due[column] = due;
         status_itagl[column].push_back(itagl);
-        status_hits[column].push_back(marks[itagl*NUM_CCOL+column].size() != 0);
+        status_hits[column].push_back(marks[itagl*MATRIX_CCOLS+column].size() != 0);
         status_request[column].push_back(cycle);
         status_due[column].push_back(due);
         status_use[column].push_back(use_of[itagl]);
+        probe_cycle[column] = cycle;
         if (stall_kind == STALL_STATUS && use_of[itagl].index == stall_use &&
             column == stall_ccol - 1)
           hold_until[column] = cycle + longint'(2 + stall_cycles);
@@ -261,43 +296,48 @@ module sby_tb_matrix (
     end
 
     // Reads
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int g = 0; g < COLUMN_GROUPS; g++) begin
       reads = 0;
-      for (int k = 0; k < CCOL_PER_GROUP; k++) reads += int'(i_col_read[g*CCOL_PER_GROUP+k]);
+      for (int k = 0; k < GROUP_CCOLS; k++) reads += int'(i_col_read[g*GROUP_CCOLS+k]);
       if (reads > 1) tb_fail($sformatf("group %0d reads %0d columns in one cycle", g, reads));
     end
-    for (int c = 0; c < NUM_CCOL; c++) begin
+    for (int c = 0; c < MATRIX_CCOLS; c++) begin
       if (!i_col_read[c]) continue;
-      itagl = int'(i_col_read_itag[c/CCOL_PER_GROUP]);
+      itagl = int'(i_col_read_itag[c/GROUP_CCOLS]);
       if (!answered_hits[c][itagl])
         tb_fail($sformatf(
                 "ccol %0d read for ITAGL %0d without a status answer with hits", c + 1, itagl));
-      for (int k = 0; k < CCOL_PER_GROUP; k++) begin
-        column = (c / CCOL_PER_GROUP) * CCOL_PER_GROUP + k;
+      for (int k = 0; k < GROUP_CCOLS; k++) begin
+        column = (c / GROUP_CCOLS) * GROUP_CCOLS + k;
         if (drains[column].size() != 0)
           tb_fail($sformatf("ccol %0d read while ccol %0d still sends beats", c + 1, column + 1));
       end
-      if (marks[itagl*NUM_CCOL+c].size() == 0)
+      if (marks[itagl*MATRIX_CCOLS+c].size() == 0)
         tb_fail($sformatf("ccol %0d read for ITAGL %0d holds no marks", c + 1, itagl));
       drain = new(itagl, use_of[itagl], cycle, cycle + longint'(2 + extra_latency()));
-      drain.regions = marks[itagl*NUM_CCOL+c];
-      marks[itagl*NUM_CCOL+c].delete();
+      drain.regions = marks[itagl*MATRIX_CCOLS+c];
+      marks[itagl*MATRIX_CCOLS+c].delete();
       if (stall_kind == STALL_BEAT && use_of[itagl].index == stall_use && c == stall_ccol - 1)
         drain.stall_after_first = stall_cycles;
+      if (stall_kind == STALL_FIRST_BEAT && use_of[itagl].index == stall_use &&
+          c == stall_ccol - 1)
+        drain.next_due += longint'(stall_cycles);
+      read_cycle[c] = cycle;
       drains[c].push_back(drain);
       answered_hits[c][itagl] = 0;
     end
 
     // Aborts
-    for (int c = 0; c < NUM_CCOL; c++) begin
+    for (int c = 0; c < MATRIX_CCOLS; c++) begin
       if (!i_col_abort[c]) continue;
-      itagl = int'(i_col_abort_itag[c/CCOL_PER_GROUP]);
-      marks[itagl*NUM_CCOL+c].delete();
+      itagl = int'(i_col_abort_itag[c/GROUP_CCOLS]);
+      marks[itagl*MATRIX_CCOLS+c].delete();
       for (int i = drains[c].size() - 1; i >= 0; i--)
       if (drains[c][i].itagl == itagl) drains[c].delete(i);
       for (int i = status_itagl[c].size() - 1; i >= 0; i--)
       if (status_itagl[c][i] == itagl) drop_status(c, i);
       answered_hits[c][itagl] = 0;
+      abort_cycle[c] = cycle;
       aborts_seen++;
     end
 
@@ -309,11 +349,11 @@ module sby_tb_matrix (
 
     // Answers past the timeout are a legal cause of truncation
     timeout = longint'(sb.col_timeout());
-    for (int c = 0; c < NUM_CCOL; c++) begin
+    for (int c = 0; c < MATRIX_CCOLS; c++) begin
       foreach (status_request[c][i])
-      if (cycle - status_request[c][i] >= timeout - 2) status_use[c][i].cause_late = 1;
+      if (cycle - status_request[c][i] >= timeout - 2) status_use[c][i].late_column(c);
       if (drains[c].size() > 0 && cycle - drains[c][0].last_activity >= timeout - 2)
-        drains[c][0].use_of.cause_late = 1;
+        drains[c][0].use_of.late_column(c);
     end
 
     if (i_mat_trig || i_col_probe != 0 || i_col_read != 0 || i_col_abort != 0)

@@ -1,4 +1,3 @@
-`timescale 1ns / 1ps
 package sby_tb_pkg;
 
   // C REFERENCE MODEL
@@ -57,22 +56,24 @@ package sby_tb_pkg;
   );
 
   // SPECIFICATION CONSTANTS
-  localparam int NUM_CCOL = 48;
-  localparam int NUM_GROUPS = 8;
-  localparam int CCOL_PER_GROUP = 6;
-  localparam int NUM_QROW = 192;
+  localparam int MATRIX_CCOLS = 48;
+  localparam int COLUMN_GROUPS = 8;
+  localparam int GROUP_CCOLS = 6;
+  localparam int MATRIX_QROWS = 192;
   localparam int MATRIX_ROWS = 384;
   localparam int MATRIX_COLS = 384;
   localparam int NUM_ITAGL = 128;
-  localparam int NUM_LANES = 4;
-  localparam int EOC_SLOTS = 512;
+  localparam int LANE_PORTS = 4;
+  localparam int EOC_BUFFER_SLOTS = 512;
+  localparam int EOC_SHOWN_FREE = 384;  // free slots the watermark can see at most
+  localparam int TRIGGERS_IN_FLIGHT = 64;
 
-  localparam byte SYM_IDLE = 8'h6A;
-  localparam byte SYM_SYNC = 8'h81;
-  localparam byte SYM_TRIG = 8'h2B;
-  localparam byte SYM_RD = 8'h2D;
-  localparam byte SYM_WR = 8'h33;
-  localparam byte SYM_CLR = 8'h35;
+  localparam byte SYMBOL_IDLE = 8'h6A;
+  localparam byte SYMBOL_SYNC = 8'h81;
+  localparam byte SYMBOL_TRIGGER = 8'h2B;
+  localparam byte SYMBOL_READ = 8'h2D;
+  localparam byte SYMBOL_WRITE = 8'h33;
+  localparam byte SYMBOL_CLEAR = 8'h35;
 
   localparam int ADDR_FORMAT = 'h00;
   localparam int ADDR_LANES = 'h01;
@@ -95,9 +96,9 @@ package sby_tb_pkg;
   localparam int ADDR_CHIP_STATUS = 'h1A;
   localparam int ADDR_CHIP_ID_CODE = 'h1F;
 
-  localparam int CTRL_IDLE = 'h01;
-  localparam int CTRL_READBACK = 'h02;
-  localparam int CTRL_FORMAT = 'h03;
+  localparam int BLOCK_IDLE = 'h01;
+  localparam int BLOCK_READBACK = 'h02;
+  localparam int BLOCK_FORMAT = 'h03;
 
   // TYPES
   typedef struct {
@@ -121,7 +122,8 @@ package sby_tb_pkg;
   typedef enum int {
     STALL_NONE,
     STALL_STATUS,
-    STALL_BEAT
+    STALL_BEAT,
+    STALL_FIRST_BEAT
   } sby_tb_stall_e;
 
   typedef enum int {
@@ -159,7 +161,18 @@ package sby_tb_pkg;
   int hold_status_use = -1;  // trigger index whose status answer on hold_status_ccol waits
   int hold_status_ccol = 0;
   longint hold_status_until = 0;  // first cycle the held answer may be seen
-  longint beat_cycle[NUM_CCOL];  // last cycle with a region beat, per column
+  longint beat_cycle[MATRIX_CCOLS];  // last cycle with a region beat, per column
+  longint probe_cycle[MATRIX_CCOLS];  // last probe seen, per column
+  longint read_cycle[MATRIX_CCOLS];  // last read seen, per column
+  longint abort_cycle[MATRIX_CCOLS];  // last abort seen, per column
+  longint burst_cycle = -1;  // cycle of a burst of bus errors in burst_group
+  int burst_group = 0;
+  int burst_status_itagl = 0;  // ITAGL of the stray status answers
+  bit burst_beats = 0;  // the burst also copies the read column's beat to the others
+  int burst_errors = 0;  // answers and beats the burst put on the bus
+  bit ser_ready_after_reset = 0;  // lane 0 is ready in the first cycle after a reset
+  longint ser_ready_taken = -1;  // cycle lane 0 took a block on that forced ready
+  int first_block_lane = -1;  // lane of the first block of the epoch other than idle
 
   // CLOCK-ENABLED FLOPS
   `include "sby_flop_counts.svh"
@@ -180,15 +193,15 @@ package sby_tb_pkg;
   endfunction
 
   function automatic void cmd_idle(int count);
-    for (int i = 0; i < count; i++) cmd_raw(SYM_IDLE);
+    for (int i = 0; i < count; i++) cmd_raw(SYMBOL_IDLE);
   endfunction
 
   function automatic void cmd_sync();
-    cmd_raw(SYM_SYNC);
+    cmd_raw(SYMBOL_SYNC);
   endfunction
 
   function automatic void cmd_clear();
-    cmd_raw(SYM_CLR);
+    cmd_raw(SYMBOL_CLEAR);
   endfunction
 
   function automatic void cmd_nibbles(int value, int count);
@@ -196,23 +209,23 @@ package sby_tb_pkg;
   endfunction
 
   function automatic void cmd_trigger(int tag);
-    cmd_raw(SYM_TRIG);
+    cmd_raw(SYMBOL_TRIGGER);
     cmd_nibbles(tag, 2);
   endfunction
 
   function automatic void cmd_read(int addr);
-    cmd_raw(SYM_RD);
+    cmd_raw(SYMBOL_READ);
     cmd_nibbles(addr, 2);
   endfunction
 
   function automatic void cmd_write(int addr, int data);
-    cmd_raw(SYM_WR);
+    cmd_raw(SYMBOL_WRITE);
     cmd_nibbles(addr, 2);
     cmd_nibbles(data, 4);
   endfunction
 
   // Reset low for the given cycles, then high from the next symbol on
-  function automatic void cmd_reset(int cycles, byte symbol = SYM_IDLE);
+  function automatic void cmd_reset(int cycles, byte symbol = SYMBOL_IDLE);
     for (int i = 0; i < cycles; i++) begin
       cmd_symbols.push_back(symbol);
       cmd_rst_n.push_back(1'b0);

@@ -1,5 +1,5 @@
 class sby_tb_reassembler;
-  bit [64:0] lane_queue[NUM_LANES][$];  // bit 64 is the control sideband
+  bit [64:0] lane_queue[LANE_PORTS][$];  // bit 64 is the control sideband
   int next_lane;
   int active_lanes;
   sby_tb_format_t fmt;
@@ -19,34 +19,36 @@ class sby_tb_reassembler;
     next_lane = 0;
     active_lanes = 1;
     fmt = RESET_FORMAT;
+    first_block_lane = -1;
     data_since_readback = 0;
     readback_gap.delete();
     readback_data_index.delete();
   endfunction
 
   static function bit is_marker(bit [64:0] entry);
-    return entry[64] && entry[63:56] == 8'(CTRL_FORMAT);
+    return entry[64] && entry[63:56] == 8'(BLOCK_FORMAT);
   endfunction
 
   // A block taken by lane's serializer. Idle blocks never enter the deal.
   function void take(int lane, bit ctrl, bit [63:0] data, longint now);
     if (ctrl) begin
       case (int'(data[63:56]))
-        CTRL_IDLE: begin
+        BLOCK_IDLE: begin
           if (data[55:0] != '0) tb_fail($sformatf("lane %0d idle block %016h", lane, data));
           return;
         end
-        CTRL_READBACK: begin
+        BLOCK_READBACK: begin
           if (data[31:0] != '0)
             tb_fail($sformatf("lane %0d read-back block %016h has stray bits", lane, data));
         end
-        CTRL_FORMAT: begin
+        BLOCK_FORMAT: begin
           if (data[55:7] != '0)
             tb_fail($sformatf("lane %0d format marker %016h has stray bits", lane, data));
         end
         default: tb_fail($sformatf("lane %0d control block of unknown type %016h", lane, data));
       endcase
     end
+    if (first_block_lane < 0) first_block_lane = lane;
     lane_queue[lane].push_back({ctrl, data});
     process(now);
   endfunction
@@ -85,7 +87,7 @@ class sby_tb_reassembler;
         next_lane = 0;
         markers_seen++;
         sb.set_format(fmt);
-        for (int l = active_lanes; l < NUM_LANES; l++)
+        for (int l = active_lanes; l < LANE_PORTS; l++)
         if (lane_queue[l].size() != 0)
           tb_fail($sformatf("lane %0d holds blocks after it left the deal", l));
       end else begin

@@ -16,17 +16,20 @@ class sby_tb_scoreboard;
   trig_cmd_t pending_triggers[$];
   sby_tb_trigger accepted[$];
   int trigger_outcome[$];  // per decoded trigger command: 1 accepted, 0 refused
+  longint refusal_cycle[$];  // decision cycle of each refused trigger
+  int refusal_accepted[$];  // triggers accepted before it
   int next_itagl;
   longint clear_cycles[$];
 
   // REGISTERS
   int shadow[int];
-  int hit_limit_history[$];
-  int eps_history[$];
   int format_history[$];
   int lanes_history[$];
+  longint value_from[int][$];  // per configuration register, first cycle each value holds
+  int value_held[int][$];
   read_cmd_t pending_reads[$];
   int read_value[int];
+  int read_expected[int];  // -1 where the value is not predicted
   longint read_cmd_cycle[int];  // cycle of the read's last symbol
   longint read_taken_cycle[int];  // cycle its read-back block was taken
   int next_read_id;
@@ -45,6 +48,7 @@ class sby_tb_scoreboard;
   int stream_events[$];
   int stream_blocks[$];
   int stream_bits[$];
+  longint event_done[$];  // cycle its stream's last block was taken, so the event had retired
   bit event_truncated[$];
   int event_regions[$];
   longint hits_checked;
@@ -63,6 +67,8 @@ class sby_tb_scoreboard;
     pending_triggers.delete();
     accepted.delete();
     trigger_outcome.delete();
+    refusal_cycle.delete();
+    refusal_accepted.delete();
     clear_cycles.delete();
     next_itagl = 0;
     pending_reads.delete();
@@ -78,8 +84,12 @@ class sby_tb_scoreboard;
     shadow[ADDR_EOC_WATERMARK] = 192;
     shadow[ADDR_SERVICE_PERIOD] = 8;
     shadow[ADDR_POWER] = 1;
-    hit_limit_history = '{0};
-    eps_history = '{16};
+    value_from.delete();
+    value_held.delete();
+    foreach (shadow[addr]) begin
+      value_from[addr] = '{-1};
+      value_held[addr] = '{shadow[addr]};
+    end
     format_history = '{'h0002};
     lanes_history = '{0};
     sby_dec_reset();
@@ -133,10 +143,19 @@ class sby_tb_scoreboard;
   function void on_write_cmd(int addr, int data);
     if (!shadow.exists(addr)) return;
     shadow[addr] = clamp(addr, data);
-    if (addr == ADDR_HIT_LIMIT) hit_limit_history.push_back(shadow[addr]);
-    if (addr == ADDR_EVENTS_PER_STREAM) eps_history.push_back(shadow[addr]);
+    value_from[addr].push_back(cycle + 2);
+    value_held[addr].push_back(shadow[addr]);
     if (addr == ADDR_FORMAT) format_history.push_back(shadow[addr]);
     if (addr == ADDR_LANES) lanes_history.push_back(shadow[addr]);
+  endfunction
+
+  // Configuration registers, unmapped addresses and the ID code; counters
+  // and status are checked by the tests that drive them
+  function int expected_read(int addr);
+    if (shadow.exists(addr)) return shadow[addr];
+    if (addr == ADDR_CHIP_ID_CODE) return 'h5B01;
+    if (addr >= ADDR_TRIG_ACCEPTED && addr <= ADDR_CHIP_STATUS) return -1;
+    return 0;
   endfunction
 
   function int on_read_cmd(int addr);
@@ -144,6 +163,7 @@ class sby_tb_scoreboard;
     entry.addr = addr;
     entry.id = next_read_id++;
     read_cmd_cycle[entry.id] = cycle;
+    read_expected[entry.id] = expected_read(addr);
     pending_reads.push_back(entry);
     return entry.id;
   endfunction
@@ -158,6 +178,13 @@ class sby_tb_scoreboard;
     if (pending_reads.size() == 0)
       tb_fail($sformatf("read-back block for address 0x%02h that no read asked for", addr));
     entry = pending_reads.pop_front();
+    if (read_expected[entry.id] >= 0 && data != read_expected[entry.id])
+      tb_fail($sformatf(
+              "read-back of 0x%02h gives 0x%04h, the register holds 0x%04h",
+              addr,
+              data,
+              read_expected[entry.id]
+              ));
     read_value[entry.id] = data;
     read_taken_cycle[entry.id] = now;
   endfunction
@@ -171,6 +198,18 @@ class sby_tb_scoreboard;
     return format_found && lanes_found;
   endfunction
 
+  // Values a snapshot taken between two cycles can see, one cycle of slack
+  // on either side
+  function void values_between(int addr, longint from, longint to, ref int values[$]);
+    int count = value_from[addr].size();
+    values.delete();
+    for (int i = 0; i < count; i++) begin
+      if (value_from[addr][i] > to + 1) continue;
+      if (i + 1 < count && value_from[addr][i+1] <= from - 1) continue;
+      if (!(value_held[addr][i] inside {values})) values.push_back(value_held[addr][i]);
+    end
+  endfunction
+
   function int col_timeout();
     return shadow[ADDR_COL_TIMEOUT];
   endfunction
@@ -180,7 +219,6 @@ class sby_tb_scoreboard;
     trig_cmd_t command;
     sby_tb_trigger trig;
     sby_tb_hit_set hits;
-    int group_regions[NUM_GROUPS];
     while (pending_triggers.size() > 0 && pending_triggers[0].cycle < now - 2)
     void'(pending_triggers.pop_front());
     if (pending_triggers.size() == 0 || pending_triggers[0].cycle != now - 2) begin
@@ -196,7 +234,11 @@ class sby_tb_scoreboard;
       return null;
     end
     trigger_outcome.push_back(strobe ? 1 : 0);
-    if (!strobe) return null;
+    if (!strobe) begin
+      refusal_cycle.push_back(command.cycle + 1);
+      refusal_accepted.push_back(accepted.size());
+      return null;
+    end
     if (itagl != next_itagl)
       tb_fail($sformatf("trigger accepted with ITAGL %0d, expected %0d", itagl, next_itagl));
     next_itagl = (next_itagl + 1) % NUM_ITAGL;
@@ -204,17 +246,15 @@ class sby_tb_scoreboard;
     hits = gen.next_hits();
     hits.to_regions(trig.regions);
     trig.num_hits = hits.num_hits();
-    foreach (group_regions[g]) group_regions[g] = 0;
-    foreach (trig.regions[i]) group_regions[(trig.regions[i].ccol-1)/CCOL_PER_GROUP]++;
-    foreach (group_regions[g]) if (group_regions[g] > EOC_SLOTS - 12) trig.cause_overflow = 1;
-    if (shadow[ADDR_EOC_WATERMARK] < NUM_QROW) trig.cause_overflow = 1;
+    trig.count_regions();
     accepted.push_back(trig);
     return trig;
   endfunction
 
   function void on_clear(longint now);
     clear_cycles.push_back(now);
-    foreach (accepted[i]) accepted[i].cause_clear = 1;
+    // An event the decoder has completed had left before the clear
+    for (int i = sby_dec_num_events(); i < accepted.size(); i++) accepted[i].cause_clear = 1;
   endfunction
 
   // DATA BLOCKS IN DEALT ORDER
@@ -265,7 +305,8 @@ class sby_tb_scoreboard;
     return 1;
   endfunction
 
-  function void check_event(int ev, int stream_index, bit first_expected, sby_tb_format_t fmt);
+  function void check_event(int ev, int stream_index, bit first_expected, sby_tb_format_t fmt,
+                            bit limit_possible);
     sby_tb_region_t got[$];
     sby_tb_trigger trig;
     int tag;
@@ -275,6 +316,7 @@ class sby_tb_scoreboard;
     int want_index;
     int key;
     int last_key;
+    bit found;
     string where;
     get_decoded(ev, got, tag, truncated, stream, first);
     if (ev >= accepted.size())
@@ -335,6 +377,28 @@ class sby_tb_scoreboard;
           tb_fail($sformatf(
                   "%s: truncated event holds %s, which was not injected", where, region_str(got[i])
                   ));
+      end
+
+      // Segments without a cause keep every region, up to a hit-limit cut
+      if (!trig.cause_clear) begin
+        last_key = (got.size() > 0) ? got[$].ccol * 256 + got[$].qrow : -1;
+        foreach (trig.regions[i]) begin
+          key = trig.regions[i].ccol * 256 + trig.regions[i].qrow;
+          if (trig.cause_groups[(trig.regions[i].ccol-1)/GROUP_CCOLS]) continue;
+          if (limit_possible && key > last_key) continue;
+          found = 0;
+          foreach (got[k]) if (got[k].ccol * 256 + got[k].qrow == key) found = 1;
+          if (!found)
+            tb_fail($sformatf(
+                    "%s: region %s is missing and its group %0d has no cause (causes:%s)",
+                    where,
+                    region_str(
+                        trig.regions[i]
+                    ),
+                    (trig.regions[i].ccol - 1) / GROUP_CCOLS,
+                    trig.causes()
+                    ));
+        end
       end
       truncated_events++;
     end
@@ -410,21 +474,58 @@ class sby_tb_scoreboard;
     return "";
   endfunction
 
+  // A column read waits for EOC_WATERMARK free slots, except for the oldest
+  // trigger, and the buffer shows at most EOC_SHOWN_FREE. A group can
+  // therefore overflow only with more regions than that in one segment, or
+  // with a column larger than the watermark while the regions of the
+  // triggers that may still be in flight exceed it.
+  function void predict_overflow(int ev);
+    sby_tb_trigger trig = accepted[ev];
+    int watermarks[$];
+    int lowest = EOC_BUFFER_SLOTS;
+    int held;
+    values_between(ADDR_EOC_WATERMARK, trig.accept_cycle, event_done[ev], watermarks);
+    foreach (watermarks[i]) if (watermarks[i] < lowest) lowest = watermarks[i];
+    for (int g = 0; g < COLUMN_GROUPS; g++) begin
+      if (trig.group_regions[g] > EOC_SHOWN_FREE) begin
+        trig.cause_overflow = 1;
+        trig.cause_groups[g] = 1;
+        continue;
+      end
+      if (trig.group_widest[g] <= lowest) continue;
+      held = 0;
+      for (int i = (ev >= TRIGGERS_IN_FLIGHT) ? ev - TRIGGERS_IN_FLIGHT + 1 : 0; i <= ev; i++)
+      if (event_done[i] >= trig.accept_cycle) held += accepted[i].group_regions[g];
+      if (held > EOC_SHOWN_FREE) begin
+        trig.cause_overflow = 1;
+        trig.cause_groups[g] = 1;
+      end
+    end
+  endfunction
+
   function void check_stream(int s, int first_event, int first_block, output int num_events,
                              output int num_blocks);
     int payload_bits;
     int max_eps = 0;
     int candidates[$];
+    int eps_values[$];
+    int format_values[$];
+    int lanes_values[$];
+    bit limit_possible = 0;
+    longint admitted_from;
+    longint admitted_by;
     string first_reason;
     string reason;
     sby_tb_format_t fmt;
     sby_dec_get_stream(s, num_events, num_blocks, payload_bits);
     if (num_events < 1) tb_fail($sformatf("stream %0d holds no event", s));
-    foreach (eps_history[i]) if (eps_history[i] > max_eps) max_eps = eps_history[i];
-    if (num_events > max_eps)
-      tb_fail(
-          $sformatf(
-          "stream %0d holds %0d events, EVENTS_PER_STREAM is at most %0d", s, num_events, max_eps));
+    if (first_event + num_events > accepted.size())
+      tb_fail($sformatf(
+              "stream %0d ends with event %0d, only %0d triggers accepted",
+              s,
+              first_event + num_events - 1,
+              accepted.size()
+              ));
     if (first_block + num_blocks > blocks.size())
       tb_fail($sformatf(
               "stream %0d needs %0d blocks, only %0d received",
@@ -433,6 +534,34 @@ class sby_tb_scoreboard;
               blocks.size() - first_block
               ));
     fmt = block_format[first_block];
+
+    // The snapshot is taken between the first trigger and the first block
+    admitted_from = accepted[first_event].accept_cycle;
+    admitted_by = block_cycle[first_block];
+    values_between(ADDR_EVENTS_PER_STREAM, admitted_from, admitted_by, eps_values);
+    foreach (eps_values[i]) if (eps_values[i] > max_eps) max_eps = eps_values[i];
+    if (num_events > max_eps)
+      tb_fail(
+          $sformatf(
+          "stream %0d holds %0d events, EVENTS_PER_STREAM is at most %0d", s, num_events, max_eps));
+    values_between(ADDR_FORMAT, admitted_from, admitted_by, format_values);
+    values_between(ADDR_LANES, admitted_from, admitted_by, lanes_values);
+    if (!(int'(fmt[4:0]) inside {format_values}) || !(int'(fmt.lane_code) inside {lanes_values}))
+      tb_fail($sformatf(
+              "stream %0d has the format %s, which FORMAT and LANES did not hold at its admission",
+              s,
+              fmt_str(
+                  fmt
+              )
+              ));
+
+    // Events have retired by the time their stream's last block is taken
+    for (int ev = first_event; ev < first_event + num_events; ev++)
+    event_done.push_back(block_cycle[first_block+num_blocks-1]);
+    for (int ev = first_event; ev < first_event + num_events; ev++) predict_overflow(ev);
+    values_between(ADDR_HIT_LIMIT, admitted_from, admitted_by, candidates);
+    foreach (candidates[i]) if (candidates[i] != 0) limit_possible = 1;
+
     for (int b = 0; b < num_blocks; b++) begin
       if (blocks[first_block+b][63] != (b == 0))
         tb_fail($sformatf("stream %0d block %0d has NS=%0d", s, b, blocks[first_block+b][63]));
@@ -440,11 +569,8 @@ class sby_tb_scoreboard;
         tb_fail($sformatf("stream %0d changes format at block %0d", s, b));
     end
     for (int ev = first_event; ev < first_event + num_events; ev++)
-    check_event(ev, s, ev == first_event, fmt);
+    check_event(ev, s, ev == first_event, fmt, limit_possible);
 
-    candidates.push_back(shadow[ADDR_HIT_LIMIT]);
-    foreach (hit_limit_history[i])
-    if (!(hit_limit_history[i] inside {candidates})) candidates.push_back(hit_limit_history[i]);
     first_reason = "";
     foreach (candidates[i]) begin
       reason = encode_compare(first_event, num_events, first_block, num_blocks, payload_bits,
@@ -483,10 +609,12 @@ class sby_tb_scoreboard;
     int blk = 0;
     int num_events;
     int num_blocks;
+    int in_flight;
     stream_first.delete();
     stream_events.delete();
     stream_blocks.delete();
     stream_bits.delete();
+    event_done.delete();
     event_truncated.delete();
     event_regions.delete();
     if (final_check) sby_dec_flush();
@@ -496,6 +624,21 @@ class sby_tb_scoreboard;
       ev += num_events;
       blk += num_blocks;
     end
+
+    // A refusal needs 64 in flight: at least 64 earlier events not yet known
+    // to have retired
+    foreach (refusal_cycle[r]) begin
+      in_flight = 0;
+      for (int i = 0; i < refusal_accepted[r]; i++)
+      if (i >= event_done.size() || event_done[i] >= refusal_cycle[r]) in_flight++;
+      if (in_flight < TRIGGERS_IN_FLIGHT)
+        tb_fail($sformatf(
+                "trigger refused in cycle %0d with at most %0d in flight",
+                refusal_cycle[r],
+                in_flight
+                ));
+    end
+
     if (final_check) begin
       num_decoded = sby_dec_num_events();
       if (num_decoded != ev)

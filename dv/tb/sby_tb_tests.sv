@@ -1,4 +1,3 @@
-`timescale 1ns / 1ps
 // Top-level tests, selected by +TEST=<name>.
 module sby_tb_tests (
     input logic i_clk
@@ -105,7 +104,7 @@ module sby_tb_tests (
     drain();
     reasm.check_empty();
     sb.check_epoch(1'b1);
-    for (int l = 0; l < NUM_LANES; l++)
+    for (int l = 0; l < LANE_PORTS; l++)
       if (lane_pd_now[l] != (l >= reasm.active_lanes))
         tb_fail($sformatf(
                 "lane %0d power-down is %0d with %0d lanes active",
@@ -432,15 +431,15 @@ module sby_tb_tests (
     // Header where a data symbol is expected
     cmd_trigger('h22);
     void'(cmd_symbols.pop_back());
-    cmd_raw(SYM_RD);
+    cmd_raw(SYMBOL_READ);
     cmd_nibbles('h16, 2);
     cmd_sync();
     reg_expect(ADDR_CMD_ERRORS, 2, "CMD_ERRORS after a cut trigger");
 
     // Idle inside a command
-    cmd_raw(SYM_WR);
+    cmd_raw(SYMBOL_WRITE);
     cmd_nibbles(ADDR_HIT_LIMIT, 2);
-    cmd_raw(SYM_IDLE);
+    cmd_raw(SYMBOL_IDLE);
     cmd_nibbles('h0005, 4);
     cmd_sync();
     reg_expect(ADDR_CMD_ERRORS, 3, "CMD_ERRORS after idle inside a write");
@@ -453,7 +452,7 @@ module sby_tb_tests (
 
     // A command cut by sync locks again at once
     outcomes = sb.trigger_outcome.size();
-    cmd_raw(SYM_WR);
+    cmd_raw(SYMBOL_WRITE);
     cmd_nibbles(ADDR_HIT_LIMIT, 2);
     cmd_nibbles('h7, 2);
     cmd_sync();
@@ -465,7 +464,7 @@ module sby_tb_tests (
     reg_expect(ADDR_HIT_LIMIT, 0, "HIT_LIMIT after the write cut by sync");
 
     // Invalid symbol inside a write
-    cmd_raw(SYM_WR);
+    cmd_raw(SYMBOL_WRITE);
     cmd_nibbles(ADDR_SERVICE_PERIOD, 2);
     cmd_nibbles('h0, 3);
     cmd_raw(8'hFF);
@@ -495,7 +494,7 @@ module sby_tb_tests (
 
     // Reset with a trigger straddling its end
     cmd_reset(3);
-    cmd_reset(1, SYM_TRIG);
+    cmd_reset(1, SYMBOL_TRIGGER);
     cmd_nibbles('h77, 2);
     cmd_idle(10);
     wait_cmds();
@@ -531,7 +530,7 @@ module sby_tb_tests (
   // LAST COLUMN OF EVERY GROUP
   task automatic test_last_column_hit();
     sby_tb_hit_set hits;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    for (int g = 0; g < COLUMN_GROUPS; g++) begin
       hits = new();
       hits.add_hit(6 * g + 6, test_rng.below(192), test_rng.below(16), test_rng.below(16));
       sb.gen.push_directed(hits);
@@ -920,6 +919,62 @@ module sby_tb_tests (
     if (!sb.event_truncated[0]) tb_fail("event with 576 regions in one group not truncated");
   endtask
 
+  // OVERFLOW OF THE OLDEST TRIGGER'S SEGMENT
+  // At the reset watermark a segment of 384 regions fits. A segment of 576
+  // regions in one group, behind held lanes, can overflow because the oldest
+  // trigger never waits. It keeps at least 384 regions with the buffer to
+  // itself, every dropped region is counted, and the other groups are whole.
+  task automatic test_eoc_overflow_oldest();
+    sby_tb_hit_set hits;
+    sby_tb_region_t region;
+    int full_index;
+    int over_index;
+    int overflows;
+    int kept = 0;
+    reg_write(ADDR_LANES, 2);
+
+    hits = region_set(1, 0, 192);
+    merge(hits, region_set(2, 0, 192));
+    merge(hits, region_set(30, 40, 5));
+    full_index = sb.accepted.size();
+    sb.gen.push_directed(hits);
+    send_trigger('h71);
+    drain();
+    reg_expect(ADDR_EOC_OVERFLOW, 0, "EOC_OVERFLOW after 384 regions in one group");
+
+    hits = region_set(1, 0, 192);
+    merge(hits, region_set(2, 0, 192));
+    merge(hits, region_set(3, 0, 192));
+    merge(hits, region_set(30, 40, 5));
+    over_index = sb.accepted.size();
+    ser_hold = 1;
+    sb.gen.push_directed(hits);
+    send_trigger('h72);
+    wait_cycles(1500);
+    ser_hold = 0;
+    drain();
+    reg_read(ADDR_EOC_OVERFLOW, overflows);
+
+    sb.gen.occupancy = 1e-3;
+    send_triggers(10, 3, 30);
+    finish_checks(0);
+    if (sb.event_truncated[full_index]) tb_fail("segment of 384 regions truncated");
+    for (int r = 0; r < sb.event_regions[over_index]; r++) begin
+      sby_dec_get_region(over_index, r, region.ccol, region.qrow, region.hitmap, region.tot);
+      if (region.ccol <= GROUP_CCOLS) kept++;
+    end
+    $display("576 regions in group 0 behind held lanes: %0d kept, EOC_OVERFLOW %0d, truncated %0d",
+             kept, overflows, sb.event_truncated[over_index]);
+    if (kept < EOC_SHOWN_FREE)
+      tb_fail($sformatf("only %0d of 576 regions kept with the buffer to itself", kept));
+    if (overflows != 576 - kept)
+      tb_fail($sformatf("EOC_OVERFLOW reads %0d, %0d regions were dropped", overflows, 576 - kept));
+    if (sb.event_truncated[over_index] != (kept < 576))
+      tb_fail("truncation marker does not match the dropped regions");
+    for (int e = over_index + 1; e < sb.accepted.size(); e++)
+      if (sb.event_truncated[e]) tb_fail($sformatf("event %0d after the overflow truncated", e));
+  endtask
+
   // PAYLOAD UTILIZATION AT SATURATION
   task automatic test_utilization();
     longint window_start[2];
@@ -1249,6 +1304,8 @@ module sby_tb_tests (
     if (!found) tb_fail("COL_ERRORS increment not visible within 7 cycles of the beat");
     if (latency < 0)
       tb_fail($sformatf("a read before the stray beat already sees its increment (%s)", pattern));
+    if (latency > 3)
+      tb_fail($sformatf("COL_ERRORS counts a beat %0d cycles after it, at most 3 allowed", latency));
     $display("COL_ERRORS counts a beat at the edge that ends cycle beat + %0d", latency);
 
     // Write landing one edge before, on and one edge after the increment
@@ -1371,17 +1428,21 @@ module sby_tb_tests (
     finish_checks();
   endtask
 
-  // BINARY-TREE AGAINST PLAIN EVENT SIZE
   // UPSETS
   // One copy of a protected register is flipped from the testbench for one
   // edge. The vote must hide it, the copy must be rewritten from the vote, and
   // SEU_CORRECTED must count it. Events keep flowing and are checked as usual.
+  // A force takes a static value only
+  logic [4:0] upset_format_value;
+  logic [6:0] upset_alloc_value;
+
   task automatic upset_format_copy(logic [4:0] wrong);
     // the flop flips just after an edge and holds the wrong value until the
     // next edge, as a real upset does
     @(posedge i_clk);
     #1;
-    force tb_top.u_dut.u_regs.u_format.u_copy1.value_r = wrong;
+    upset_format_value = wrong;
+    force tb_top.u_dut.u_regs.u_format.u_copy1.value_r = upset_format_value;
     #1;
     release tb_top.u_dut.u_regs.u_format.u_copy1.value_r;
   endtask
@@ -1391,7 +1452,8 @@ module sby_tb_tests (
     // next edge, as a real upset does
     @(posedge i_clk);
     #1;
-    force tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.value_r = wrong;
+    upset_alloc_value = wrong;
+    force tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.value_r = upset_alloc_value;
     #1;
     release tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.value_r;
   endtask
@@ -1421,6 +1483,7 @@ module sby_tb_tests (
     finish_checks();
   endtask
 
+  // BINARY-TREE AGAINST PLAIN EVENT SIZE
   task automatic test_tree_vs_plain();
     real occupancies[] = '{1e-5, 1e-4, 1e-3, 1e-2};
     int counts[] = '{60, 30, 12, 4};
@@ -1491,6 +1554,248 @@ module sby_tb_tests (
     if (worse) tb_fail("binary-tree events larger than plain events at some point of the table");
   endtask
 
+  // BUS ERROR BURST IN ONE GROUP
+  // While ccol 7 drains, one cycle carries a status answer with an ITAGL that
+  // is not in flight on every column of its group, and optionally a copy of
+  // the beat on the five columns not being read. Each is dropped and counted.
+  task automatic burst_trial(bit with_beats, output int expected, output int seen,
+                             output int index);
+    int previous_count;
+    int after;
+    longint wait_start;
+    reg_read(ADDR_COL_ERRORS, previous_count);
+    index = sb.accepted.size();
+    sb.gen.push_directed(region_set(7, 0, 120));
+    send_trigger(test_rng.below(256));
+    wait_cmds();
+    wait_start = cycle;
+    do begin
+      next_cycle();
+      if (cycle - wait_start > 500) tb_fail("ccol 7 was never read");
+    end while (beat_cycle[6] != cycle - 1);
+    burst_group = 1;
+    burst_beats = with_beats;
+    burst_status_itagl = (sb.accepted[index].itagl + 9) % NUM_ITAGL;
+    burst_errors = 0;
+    burst_cycle = cycle + 2;
+    while (cycle <= burst_cycle + 1) @(negedge i_clk);
+    burst_cycle = -1;
+    drain();
+    reg_read(ADDR_COL_ERRORS, after);
+    expected = burst_errors;
+    seen = after - previous_count;
+  endtask
+
+  task automatic test_col_errors_burst();
+    int expected[2];
+    int seen[2];
+    int index[2];
+    string summary = "";
+    string stimulus[2] = '{
+        "6 wrong-ITAGL status answers",
+        "6 wrong-ITAGL status answers and 5 stray beats"
+    };
+    reg_write(ADDR_LANES, 2);
+    for (int trial = 0; trial < 2; trial++)
+    burst_trial(trial == 1, expected[trial], seen[trial], index[trial]);
+    sb.gen.occupancy = 1e-4;
+    send_triggers(6, 3, 30);
+    reg_expect(ADDR_COL_TIMEOUTS, 0, "COL_TIMEOUTS");
+    finish_checks(0);
+    for (int trial = 0; trial < 2; trial++)
+    summary = {
+      summary,
+      $sformatf(
+          " [%s in one cycle in group 1: COL_ERRORS expected +%0d, seen +%0d, truncated %0d, %0d of 120 regions]",
+          stimulus[trial],
+          expected[trial],
+          seen[trial],
+          sb.event_truncated[index[trial]],
+          sb.event_regions[index[trial]]
+      )
+    };
+    $display("bus error bursts:%s", summary);
+    if (expected[0] != 6 || expected[1] != 11)
+      tb_fail($sformatf("the matrix model did not put the whole burst on the bus:%s", summary));
+    for (int trial = 0; trial < 2; trial++)
+    if (seen[trial] != expected[trial] || !sb.event_truncated[index[trial]] ||
+          sb.event_regions[index[trial]] != 120)
+      tb_fail($sformatf("one count per dropped answer or beat, truncated, every region:%s", summary
+              ));
+  endtask
+
+  // COLUMN TIMEOUT AT ITS LARGEST VALUE
+  // An answer or beat exactly COL_TIMEOUT cycles after the request or the
+  // previous beat is within the bound and must be taken. A column that stays
+  // silent is aborted, seen on the port no earlier than that last cycle and
+  // at most three cycles after it.
+  task automatic timeout_trial(sby_tb_stall_e kind, int gap, output int index,
+                               output longint reference, output longint aborted);
+    sby_tb_hit_set hits;
+    longint previous_abort;
+    hits = region_set(10, 20, 6);
+    merge(hits, region_set(11, 5, 3));
+    merge(hits, region_set(30, 100, 2));
+    index = sb.accepted.size();
+    previous_abort = abort_cycle[9];
+    stall_kind = kind;
+    stall_use = index;
+    stall_ccol = 10;
+    case (kind)
+      STALL_STATUS, STALL_FIRST_BEAT: stall_cycles = gap - 2;
+      default: stall_cycles = gap - 1;
+    endcase
+    sb.gen.push_directed(hits);
+    send_trigger('h60 + index);
+    wait_cycles(2 * gap + 50);
+    drain();
+    stall_kind = STALL_NONE;
+    case (kind)
+      STALL_STATUS: reference = probe_cycle[9];
+      STALL_FIRST_BEAT: reference = read_cycle[9];
+      default: reference = beat_cycle[9];
+    endcase
+    aborted = (abort_cycle[9] != previous_abort) ? abort_cycle[9] : -1;
+  endtask
+
+  task automatic test_col_timeout_max();
+    sby_tb_stall_e kinds[] = '{STALL_STATUS, STALL_FIRST_BEAT, STALL_BEAT};
+    string names[] = '{"status answer", "first beat", "next beat"};
+    int timeout = 255;
+    int index;
+    int counted;
+    int at_bound[$];
+    int stalled[$];
+    int later_first;
+    longint reference;
+    longint aborted;
+    string references[] = '{"probe", "read", "last beat"};
+    string summary = "";
+    reg_write(ADDR_LANES, 2);
+    reg_write(ADDR_COL_TIMEOUT, timeout);
+    foreach (kinds[k]) begin
+      // Answer exactly at the bound
+      timeout_trial(kinds[k], timeout, index, reference, aborted);
+      at_bound.push_back(index);
+      reg_read(ADDR_COL_TIMEOUTS, counted);
+      summary = {
+        summary, $sformatf(" [%s after %0d cycles: abort %0d", names[k], timeout, aborted >= 0)
+      };
+      if (aborted >= 0 || counted != k)
+        tb_fail($sformatf(
+                "%s %0d cycles after its request is within COL_TIMEOUT %0d, yet aborted %0d, COL_TIMEOUTS %0d",
+                names[k],
+                timeout,
+                timeout,
+                aborted >= 0,
+                counted
+                ));
+
+      // Silent column
+      timeout_trial(kinds[k], 2 * timeout, index, reference, aborted);
+      stalled.push_back(index);
+      reg_read(ADDR_COL_TIMEOUTS, counted);
+      summary = {
+        summary, $sformatf(
+            "; silent: aborted %0d cycles after the %s]",
+            aborted - reference,
+            references[k]
+        )
+      };
+      if (aborted < 0) tb_fail($sformatf("silent column not aborted (%s)", names[k]));
+      if (aborted - reference < longint'(timeout) || aborted - reference > longint'(timeout + 3))
+        tb_fail($sformatf(
+                "abort %0d cycles after the last request or beat, COL_TIMEOUT %0d allows %0d to %0d",
+                aborted - reference,
+                timeout,
+                timeout,
+                timeout + 3
+                ));
+      if (counted != k + 1)
+        tb_fail($sformatf("COL_TIMEOUTS reads %0d after %0d silent columns", counted, k + 1));
+    end
+    $display("column timeout at %0d:%s", timeout, summary);
+
+    // Later events are read out in full
+    later_first = sb.accepted.size();
+    sb.gen.occupancy = 1e-3;
+    send_triggers(20, 3, 40);
+    drain();
+    reg_expect(ADDR_COL_TIMEOUTS, kinds.size(), "COL_TIMEOUTS");
+    reg_expect(ADDR_COL_ERRORS, 0, "COL_ERRORS");
+    finish_checks(0);
+    foreach (at_bound[i])
+      if (sb.event_truncated[at_bound[i]])
+        tb_fail($sformatf("%s at the bound truncated its event", names[i]));
+    foreach (stalled[i]) begin
+      if (!sb.event_truncated[stalled[i]])
+        tb_fail($sformatf("event with a silent column (%s) not truncated", names[i]));
+      // ccol 10 loses at most its own regions, ccol 11 and 30 keep theirs
+      if (sb.event_regions[stalled[i]] < 5)
+        tb_fail($sformatf(
+                "event with a silent column (%s) kept %0d regions", names[i],
+                sb.event_regions[stalled[i]]));
+    end
+    for (int e = later_first; e < sb.accepted.size(); e++)
+      if (sb.event_truncated[e]) tb_fail($sformatf("event %0d after the timeouts truncated", e));
+  endtask
+
+  // FIRST CYCLE AFTER A RESET
+  // Lane 0 is ready in the first cycle after each reset and must give an
+  // idle block then. The decoder takes sync in that cycle, and a lane-count
+  // write, reads and a trigger follow at once. The first block dealt after
+  // reset goes to lane 0.
+  task automatic reset_with_first_access(int cycles, bit four_lanes);
+    int first_read;
+    ser_hold = 1;
+    wait_cycles(4);
+    ser_ready_after_reset = 1;
+    ser_ready_taken = -1;
+    cmd_reset(cycles);
+    cmd_sync();
+    if (four_lanes) cmd_write(ADDR_LANES, 2);
+    first_read = sb.next_read_id;
+    cmd_read(ADDR_LANES);
+    cmd_read(ADDR_CHIP_STATUS);
+    sb.gen.push_directed(region_set(40, 7, 3));
+    send_trigger('h5A);
+    wait_cmds();
+    ser_ready_after_reset = 0;
+    ser_hold = 0;
+    if (ser_ready_taken < 0)
+      tb_fail("lane 0 presented nothing on a ready in the first cycle after reset");
+    if (sb.next_read_id != first_read + 2 || sb.trigger_outcome.size() != 1 ||
+        sb.trigger_outcome[0] != 1)
+      tb_fail("commands right after reset were not decoded");
+    wait_quiet(200);
+    if (sb.read_value[first_read+1] != 1)
+      tb_fail($sformatf("CHIP_STATUS right after sync reads %0d", sb.read_value[first_read+1]));
+    if (first_block_lane != 0)
+      tb_fail($sformatf("first block after reset on lane %0d", first_block_lane));
+  endtask
+
+  task automatic test_reset_first_cycle();
+    // One-cycle reset with four lanes busy
+    reg_write(ADDR_LANES, 2);
+    sb.gen.occupancy = 1e-3;
+    ser_stall_percent = 30;
+    send_triggers(12, 3, 6);
+    wait_cycles(80);
+    if (reasm.active_lanes != 4) tb_fail("four lanes not active before the reset");
+    reset_with_first_access(1, 1);
+    send_triggers(12, 3, 6);
+    wait_cycles(80);
+
+    // Longer reset with a backlog behind held lanes, one lane after it
+    ser_hold = 1;
+    send_triggers(12, 3, 6);
+    wait_cycles(100);
+    reset_with_first_access(6, 0);
+    send_triggers(12, 3, 30);
+    ser_stall_percent = 0;
+    finish_checks();
+  endtask
+
   // MAIN
   initial begin
     longint limit;
@@ -1532,6 +1837,10 @@ module sby_tb_tests (
       "refuse_retire": test_refuse_retire();
       "tree_vs_plain": test_tree_vs_plain();
       "upsets": test_upsets();
+      "col_errors_burst": test_col_errors_burst();
+      "col_timeout_max": test_col_timeout_max();
+      "eoc_overflow_oldest": test_eoc_overflow_oldest();
+      "reset_first_cycle": test_reset_first_cycle();
       default: tb_fail("unknown test");
     endcase
     $display("TEST %s PASS", test_name);

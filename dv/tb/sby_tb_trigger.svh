@@ -6,6 +6,9 @@ class sby_tb_trigger;
   longint accept_cycle;  // cycle of o_mat_trig
   sby_tb_region_t regions[$];  // ascending ccol, then qrow
   int num_hits;
+  int group_regions[COLUMN_GROUPS];
+  int group_widest[COLUMN_GROUPS];  // regions of the group's fullest column
+  bit [COLUMN_GROUPS-1:0] cause_groups;  // segments with a timeout, bus error or overflow
   bit cause_clear;
   bit cause_late;
   bit cause_overflow;
@@ -17,6 +20,30 @@ class sby_tb_trigger;
     this.itagl = itagl;
     this.cmd_cycle = cmd_cycle;
     this.accept_cycle = accept_cycle;
+  endfunction
+
+  function void count_regions();
+    int column_regions[MATRIX_CCOLS];
+    int group;
+    foreach (column_regions[c]) column_regions[c] = 0;
+    foreach (group_regions[g]) group_regions[g] = 0;
+    foreach (group_widest[g]) group_widest[g] = 0;
+    foreach (regions[i]) column_regions[regions[i].ccol-1]++;
+    foreach (column_regions[c]) begin
+      group = c / GROUP_CCOLS;
+      group_regions[group] += column_regions[c];
+      if (column_regions[c] > group_widest[group]) group_widest[group] = column_regions[c];
+    end
+  endfunction
+
+  function void late_column(int column);
+    cause_late = 1;
+    cause_groups[column/GROUP_CCOLS] = 1;
+  endfunction
+
+  function void error_column(int column);
+    cause_column_error = 1;
+    cause_groups[column/GROUP_CCOLS] = 1;
   endfunction
 
   function bit external_cause();

@@ -1,4 +1,3 @@
-`timescale 1ns / 1ps
 // Top-level testbench: sby_top with matrix, serializer and command models.
 module tb_top;
   import sby_pkg::*;
@@ -39,11 +38,13 @@ module tb_top;
     smp = 1'b0;
   end
 
-  always #6.25 clk = ~clk;
+  // The delays are whole units in the default time scale. A timescale here
+  // would fail slang, because the RTL sets none.
+  always #25 clk = ~clk;
 
   always @(negedge clk) begin
-    #5.0 smp = 1'b1;
-    #1.0 smp = 1'b0;
+    #20 smp = 1'b1;
+    #4 smp = 1'b0;
   end
 
   always @(posedge clk) cycle++;
