@@ -20,7 +20,6 @@ module sby_eoc_buffer
 
   // ROW LAYOUT
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned SPARE_W = 2;
 
   typedef struct packed {
     logic [GCOL_W-1:0]   gcol;
@@ -29,8 +28,11 @@ module sby_eoc_buffer
     logic [TOTS_W-1:0]   tot;
   } region_t;
 
+  // A slot with an all-zero hit map is empty. A row whose slot 0 is empty is
+  // a flag-only row, and trunc puts a flag-only entry in place of slot 1.
   typedef struct packed {
-    logic [SPARE_W-1:0]  spare;
+    logic                spare;
+    logic                trunc;
     itagl_t              itag;
     logic                seg_end;
     region_t [SLOTS-1:0] slot;     // slot 0 fills first
@@ -38,27 +40,30 @@ module sby_eoc_buffer
 
   // SIZES
   localparam int unsigned COMBINE_CNT_W = 2;
-  localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned QUEUE_PTR_W = 2;
-  localparam int unsigned QUEUE_CNT_W = 3;
-  localparam int unsigned QUEUE_URGENT = 2;  // writes win the port from here
-  localparam int unsigned QUEUE_RESERVE = 2;  // rows that close an open segment
+  localparam int unsigned QUEUE_DEPTH = 2;  // writes win the port when it is full
+  localparam int unsigned QUEUE_PTR_W = 1;
+  localparam int unsigned QUEUE_CNT_W = 2;
   localparam int unsigned PREFETCH_ENTRIES = 6;  // three rows
   localparam int unsigned PREFETCH_CNT_W = 3;
   localparam int unsigned SRAM_CNT_W = EOC_ADDR_W + 1;
   localparam int unsigned USED_W = EOC_ADDR_W + 2;
-  localparam int unsigned PUSH_MAX = 3;
-  localparam int unsigned PUSH_CNT_W = 2;
+  localparam int unsigned END_CNT_W = 3;
 
   // Every ITAG in flight may still need one flag-only row, so rows holding
   // regions stop 64 rows short of the SRAM size.
   localparam int unsigned REGION_ROWS = EOC_ROWS - MAX_IN_FLIGHT;
 
   // STATE
-  logic [COMBINE_CNT_W-1:0] combine_count_r;
+  logic [COMBINE_CNT_W-1:0] combine_count_r;  // regions of the open row
   logic [COMBINE_CNT_W-1:0] combine_count_nxt;
   region_t [SLOTS-1:0] combine_slot_r;
   region_t [SLOTS-1:0] combine_slot_nxt;
+  logic held_r;  // closing row of the last segment waits in slot 0
+  logic held_nxt;
+  logic held_region_r;
+  logic held_region_nxt;
+  logic held_trunc_r;
+  logic held_trunc_nxt;
   logic seg_lost_r;
   logic seg_lost_nxt;
 
@@ -97,8 +102,8 @@ module sby_eoc_buffer
 
   // HELPERS
   function automatic logic [PREFETCH_CNT_W-1:0] row_entries(
-      input logic [HITMAP_W-1:0] second_hitmap);
-    if (second_hitmap != '0) begin
+      input logic [HITMAP_W-1:0] second_hitmap, input logic trunc);
+    if (second_hitmap != '0 || trunc) begin
       row_entries = PREFETCH_CNT_W'(2);
     end else begin
       row_entries = PREFETCH_CNT_W'(1);
@@ -116,16 +121,20 @@ module sby_eoc_buffer
     slot_entry.seg_end = seg_end;
   endfunction
 
+  function automatic sby_entry_t flag_entry(input itagl_t itag);
+    flag_entry = '0;
+    flag_entry.itag = itag;
+    flag_entry.flag_only = 1'b1;
+    flag_entry.seg_end = 1'b1;
+  endfunction
+
   // WRITE SIDE
   logic write;
   region_t wr_region;
   logic [USED_W-1:0] rows_used;
   logic need_row;
   logic space_ok;
-  logic queue_urgent;
   logic trunc_in;
-  logic [QUEUE_CNT_W:0] queue_need;
-  logic queue_ok;
   logic accept;
   logic drop;
   logic trunc;
@@ -137,78 +146,60 @@ module sby_eoc_buffer
   assign wr_region.tot = i_wr.tot;
 
   assign rows_used = USED_W'(sram_count_r) + USED_W'(queue_count_r) +
-      USED_W'(combine_count_r != '0);
+      USED_W'((combine_count_r != '0) || held_r);
   assign need_row = combine_count_r != COMBINE_CNT_W'(1);
   assign space_ok = !need_row || (rows_used < USED_W'(REGION_ROWS));
-  assign queue_urgent = queue_count_r >= QUEUE_CNT_W'(QUEUE_URGENT);
   assign trunc_in = seg_lost_r || i_wr.seg_trunc;
 
-  // Rows a region would push now, plus the room an open segment must keep
-  // for its closing rows. An urgent queue is sure to lose a row this cycle.
+  // Only a lack of SRAM rows refuses a region. The queue takes one row per
+  // cycle and a full queue wins the port, so queue room is never checked.
+  assign accept = write && i_wr.has_region && space_ok;
+  assign drop = write && i_wr.has_region && !accept;
+  assign trunc = trunc_in || drop;
+
+  // ROW TO PUSH
+  // A segment end that closes two rows pushes the first and holds the second
+  // in slot 0. The held row goes first in the next cycle, so the queue takes
+  // at most one row per cycle.
+  logic end_write;
+  logic [END_CNT_W-1:0] end_entries;
+  logic two_rows;
+  logic push;
+  logic hold;
+  logic first_valid;
+  logic second_valid;
+  row_t push_row;
+
+  assign end_write = write && i_wr.seg_end;
+  assign end_entries = END_CNT_W'(combine_count_r) + END_CNT_W'(accept) + END_CNT_W'(trunc);
+  assign two_rows = end_entries > END_CNT_W'(2);
+  assign hold = end_write && (held_r ? (end_entries != '0) : two_rows);
+  assign push = !i_clear && (held_r || (accept && !i_wr.seg_end &&
+      combine_count_r == COMBINE_CNT_W'(2)) || (end_write && end_entries != '0));
+
   always_comb begin
-    if (i_wr.seg_end) begin
-      queue_need = (combine_count_r == COMBINE_CNT_W'(2)) ? (QUEUE_CNT_W + 1)'(2) :
-          (QUEUE_CNT_W + 1)'(1);
-      queue_need = queue_need + (QUEUE_CNT_W + 1)'(trunc_in);
+    if (held_r) begin
+      first_valid  = held_region_r;
+      second_valid = 1'b0;
     end else begin
-      queue_need = (QUEUE_CNT_W + 1)'(QUEUE_RESERVE) +
-          (QUEUE_CNT_W + 1)'(combine_count_r == COMBINE_CNT_W'(2));
+      first_valid = (combine_count_r != '0) || accept;
+      second_valid = (combine_count_r == COMBINE_CNT_W'(2)) ||
+          ((combine_count_r == COMBINE_CNT_W'(1)) && accept);
     end
-    queue_ok = ((QUEUE_CNT_W + 1)'(queue_count_r) - (QUEUE_CNT_W + 1)'(queue_urgent) + queue_need)
-        <= (QUEUE_CNT_W + 1)'(QUEUE_DEPTH);
-  end
-
-  assign accept = write && i_wr.has_region && space_ok && queue_ok;
-  assign drop   = write && i_wr.has_region && !accept;
-  assign trunc  = trunc_in || drop;
-
-  // ROWS TO PUSH
-  region_t [PUSH_MAX-1:0] region_list;
-  logic [1:0] region_count;
-  row_t row_first;
-  row_t row_second;
-  row_t row_flag;
-  row_t [PUSH_MAX-1:0] push_row;
-  logic [PUSH_CNT_W-1:0] push_count;
-
-  always_comb begin
-    for (int k = 0; k < PUSH_MAX; k++) begin
-      if (k < int'(combine_count_r)) begin
-        region_list[k] = combine_slot_r[k];
-      end else if (k == int'(combine_count_r)) begin
-        region_list[k] = wr_region;
-      end else begin
-        region_list[k] = '0;
-      end
-    end
-    region_count = combine_count_r + 2'(accept);
-
-    row_first = '0;
-    row_first.itag = i_wr.itag;
-    row_first.slot[0] = region_list[0];
-    row_first.slot[1] = (region_count >= 2'd2) ? region_list[1] : '0;
-    row_first.seg_end = i_wr.seg_end && (region_count <= 2'd2) && !trunc;
-
-    row_second = '0;
-    row_second.itag = i_wr.itag;
-    row_second.slot[0] = region_list[2];
-    row_second.seg_end = !trunc;
-
-    row_flag = '0;
-    row_flag.itag = i_wr.itag;
-    row_flag.seg_end = 1'b1;
 
     push_row = '0;
-    push_count = '0;
-    if (write && i_wr.seg_end) begin
-      push_row[0] = (region_count != '0) ? row_first : row_flag;
-      push_row[1] = (region_count == 2'd3) ? row_second : row_flag;
-      push_row[2] = row_flag;
-      push_count = PUSH_CNT_W'(region_count != '0) + PUSH_CNT_W'(region_count == 2'd3) +
-          PUSH_CNT_W'(trunc);
-    end else if (accept && combine_count_r == COMBINE_CNT_W'(2)) begin
-      push_row[0] = row_first;
-      push_count  = PUSH_CNT_W'(1);
+    push_row.slot[0] = (combine_count_r == '0 && !held_r) ? wr_region : combine_slot_r[0];
+    push_row.slot[1] = (combine_count_r == COMBINE_CNT_W'(1)) ? wr_region : combine_slot_r[1];
+    if (!first_valid) push_row.slot[0].hitmap = '0;
+    if (!second_valid) push_row.slot[1].hitmap = '0;
+    if (held_r) begin
+      push_row.itag = commit_r - itagl_t'(1);  // the segment just committed
+      push_row.seg_end = 1'b1;
+      push_row.trunc = held_trunc_r;
+    end else begin
+      push_row.itag = i_wr.itag;
+      push_row.seg_end = end_write && !two_rows;
+      push_row.trunc = end_write && !two_rows && trunc && first_valid;
     end
   end
 
@@ -216,24 +207,34 @@ module sby_eoc_buffer
   // A full pair stays here until the next region or the end arrives, so a
   // region-less end can still mark the last region of its segment.
   always_comb begin
-    combine_count_nxt = combine_count_r;
     combine_slot_nxt = combine_slot_r;
+    if (accept && combine_count_r != COMBINE_CNT_W'(1)) begin
+      combine_slot_nxt[0] = wr_region;
+    end
+    if (accept && combine_count_r == COMBINE_CNT_W'(1)) begin
+      combine_slot_nxt[1] = wr_region;
+    end
+
+    combine_count_nxt = combine_count_r;
     seg_lost_nxt = seg_lost_r;
-    if (i_clear) begin
-      combine_count_nxt = '0;
-      seg_lost_nxt = 1'b0;
-    end else if (write && i_wr.seg_end) begin
+    if (i_clear || end_write) begin
       combine_count_nxt = '0;
       seg_lost_nxt = 1'b0;
     end else if (write) begin
       seg_lost_nxt = trunc;
       if (accept && combine_count_r == COMBINE_CNT_W'(2)) begin
-        combine_slot_nxt[0] = wr_region;
-        combine_count_nxt   = COMBINE_CNT_W'(1);
+        combine_count_nxt = COMBINE_CNT_W'(1);
       end else if (accept) begin
-        combine_slot_nxt[combine_count_r[0]] = wr_region;
         combine_count_nxt = combine_count_r + COMBINE_CNT_W'(1);
       end
+    end
+
+    held_nxt = hold;
+    held_region_nxt = held_region_r;
+    held_trunc_nxt = held_trunc_r;
+    if (hold) begin
+      held_region_nxt = accept && combine_count_r != COMBINE_CNT_W'(1);
+      held_trunc_nxt  = held_region_nxt && trunc;
     end
   end
 
@@ -242,6 +243,7 @@ module sby_eoc_buffer
   logic [PREFETCH_CNT_W+1:0] rd_credit_need;
   logic sram_empty;
   logic rd_pipe_empty;
+  logic queue_full;
   row_t queue_head_row;
   logic bypass;
   logic rd_want;
@@ -255,28 +257,27 @@ module sby_eoc_buffer
       (PREFETCH_CNT_W + 2)'(2);
   assign sram_empty = sram_count_r == '0;
   assign rd_pipe_empty = !rd_pending_r && !rd_row_valid_r;
+  assign queue_full = queue_count_r == QUEUE_CNT_W'(QUEUE_DEPTH);
   assign queue_head_row = queue_row_r[queue_head_r];
 
   // A row goes straight to the prefetch while nothing is stored ahead of it.
   // With the SRAM empty and the prefetch full it waits in the queue until the
-  // queue is urgent, which saves a write and a read.
+  // queue is full, which saves a write and a read.
   assign bypass = !i_clear && (queue_count_r != '0) && sram_empty && rd_pipe_empty &&
       ((PREFETCH_CNT_W + 1)'(prefetch_rem) + (PREFETCH_CNT_W + 1)'(row_entries(
-      queue_head_row.slot[1].hitmap
+      queue_head_row.slot[1].hitmap, queue_head_row.trunc
   )) <= (PREFETCH_CNT_W + 1)'(PREFETCH_ENTRIES));
   assign rd_want = !sram_empty && (rd_credit_need <= (PREFETCH_CNT_W + 2)'(PREFETCH_ENTRIES));
   assign wr_sel = !i_clear && (queue_count_r != '0) && !bypass &&
-      (queue_urgent || (!rd_want && !sram_empty));
+      (queue_full || (!rd_want && !sram_empty));
   assign rd_sel = !i_clear && rd_want && !wr_sel;
   assign queue_pop = bypass || wr_sel;
 
   // WRITE QUEUE
   always_comb begin
     queue_row_nxt = queue_row_r;
-    for (int i = 0; i < PUSH_MAX; i++) begin
-      if (i < int'(push_count)) begin
-        queue_row_nxt[queue_tail_r+QUEUE_PTR_W'(i)] = push_row[i];
-      end
+    if (push) begin
+      queue_row_nxt[queue_tail_r] = push_row;
     end
     if (i_clear) begin
       queue_head_nxt  = '0;
@@ -284,8 +285,8 @@ module sby_eoc_buffer
       queue_count_nxt = '0;
     end else begin
       queue_head_nxt  = queue_head_r + QUEUE_PTR_W'(queue_pop);
-      queue_tail_nxt  = queue_tail_r + QUEUE_PTR_W'(push_count);
-      queue_count_nxt = queue_count_r + QUEUE_CNT_W'(push_count) - QUEUE_CNT_W'(queue_pop);
+      queue_tail_nxt  = queue_tail_r + QUEUE_PTR_W'(push);
+      queue_count_nxt = queue_count_r + QUEUE_CNT_W'(push) - QUEUE_CNT_W'(queue_pop);
     end
   end
 
@@ -317,10 +318,11 @@ module sby_eoc_buffer
 
   // READ PIPELINE
   // The macro output settles about 5.3 ns after the edge, so it is registered
-  // before the realignment muxes.
+  // before the realignment muxes. The register loads in every clocked cycle
+  // without a hold mux, because the macro output only changes after a read.
   assign rd_pending_nxt = rd_sel;
   assign rd_row_valid_nxt = rd_pending_r && !i_clear;
-  assign rd_row_nxt = rd_pending_r ? sram_rdata : rd_row_r;
+  assign rd_row_nxt = sram_rdata;
 
   // PREFETCH
   logic append;
@@ -331,30 +333,45 @@ module sby_eoc_buffer
 
   assign append = !i_clear && (rd_row_valid_r || bypass);
   assign append_row = rd_row_valid_r ? rd_row_r : queue_head_row;
-  assign append_count = row_entries(append_row.slot[1].hitmap);
+  assign append_count = row_entries(append_row.slot[1].hitmap, append_row.trunc);
 
   always_comb begin
     if (append_row.slot[0].hitmap == '0) begin
-      append_first = '0;
-      append_first.itag = append_row.itag;
-      append_first.flag_only = 1'b1;
-      append_first.seg_end = 1'b1;
+      append_first = flag_entry(append_row.itag);
     end else begin
       append_first = slot_entry(append_row.itag, append_row.slot[0],
                                 append_row.seg_end && (append_count == 3'd1));
     end
-    append_second = slot_entry(append_row.itag, append_row.slot[1], append_row.seg_end);
+    if (append_row.trunc) begin
+      append_second = flag_entry(append_row.itag);
+    end else begin
+      append_second = slot_entry(append_row.itag, append_row.slot[1], append_row.seg_end);
+    end
   end
 
   // Entries stay packed from slot 0, so the view is the first four slots and
-  // a half row never leaves a hole.
+  // a half row never leaves a hole. The pop shift is built from steps of one,
+  // two and four entries to save muxes.
+  sby_entry_t [PREFETCH_ENTRIES-1:0] shift_one;
+  sby_entry_t [PREFETCH_ENTRIES-1:0] shift_two;
+  sby_entry_t [PREFETCH_ENTRIES-1:0] shift_four;
+
   always_comb begin
+    shift_one = prefetch_ent_r;
+    for (int k = 0; k + 1 < PREFETCH_ENTRIES; k++) begin
+      if (i_pop[0]) shift_one[k] = prefetch_ent_r[k+1];
+    end
+    shift_two = shift_one;
+    for (int k = 0; k + 2 < PREFETCH_ENTRIES; k++) begin
+      if (i_pop[1]) shift_two[k] = shift_one[k+2];
+    end
+    shift_four = shift_two;
+    for (int k = 0; k + 4 < PREFETCH_ENTRIES; k++) begin
+      if (i_pop[2]) shift_four[k] = shift_two[k+4];
+    end
+
     for (int k = 0; k < PREFETCH_ENTRIES; k++) begin
-      if (k + int'(i_pop) < PREFETCH_ENTRIES) begin
-        prefetch_ent_nxt[k] = prefetch_ent_r[k+int'(i_pop)];
-      end else begin
-        prefetch_ent_nxt[k] = prefetch_ent_r[k];
-      end
+      prefetch_ent_nxt[k] = shift_four[k];
       if (append && k == int'(prefetch_rem)) begin
         prefetch_ent_nxt[k] = append_first;
       end
@@ -388,6 +405,9 @@ module sby_eoc_buffer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       combine_count_r <= '0;
+      held_r <= 1'b0;
+      held_region_r <= 1'b0;
+      held_trunc_r <= 1'b0;
       seg_lost_r <= 1'b0;
       queue_head_r <= '0;
       queue_tail_r <= '0;
@@ -402,6 +422,9 @@ module sby_eoc_buffer
       overflow_r <= 1'b0;
     end else begin
       combine_count_r <= combine_count_nxt;
+      held_r <= held_nxt;
+      held_region_r <= held_region_nxt;
+      held_trunc_r <= held_trunc_nxt;
       seg_lost_r <= seg_lost_nxt;
       queue_head_r <= queue_head_nxt;
       queue_tail_r <= queue_tail_nxt;
@@ -440,20 +463,20 @@ module sby_eoc_buffer
   end
 
   assign o_commit_ptr = commit_r;
-  assign o_empty = (combine_count_r == '0) && (queue_count_r == '0) && sram_empty &&
+  assign o_empty = (combine_count_r == '0) && !held_r && (queue_count_r == '0) && sram_empty &&
       rd_pipe_empty && (prefetch_count_r == '0);
   assign o_overflow = overflow_r;
 
-  // Every flop above changes only on a write, a pop, a clear, a queue pop, a
-  // read in flight or a falling overflow strobe.
-  assign o_clk_req = i_wr_valid || i_clear || (i_pop != '0) || queue_pop || rd_sel ||
+  // Every flop above changes only on a write, a pop, a clear, a held row, a
+  // queue pop, a read in flight or a falling overflow strobe.
+  assign o_clk_req = i_wr_valid || i_clear || (i_pop != '0) || held_r || queue_pop || rd_sel ||
       rd_pending_r || rd_row_valid_r || overflow_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   property p_queue_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (4'(queue_count_r) + 4'(push_count) - 4'(queue_pop)) <= 4'(QUEUE_DEPTH);
+    (4'(queue_count_r) + 4'(push) - 4'(queue_pop)) <= 4'(QUEUE_DEPTH);
   endproperty
   a_queue_no_overflow :
   assert property (p_queue_no_overflow);
@@ -463,6 +486,18 @@ module sby_eoc_buffer
   endproperty
   a_queue_no_underflow :
   assert property (p_queue_no_underflow);
+
+  property p_region_fits;
+    @(posedge i_clk) disable iff (!i_rst_n) drop |-> o_free_slots == '0;
+  endproperty
+  a_region_fits :
+  assert property (p_region_fits);
+
+  property p_held_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) held_r |-> combine_count_r == '0;
+  endproperty
+  a_held_alone :
+  assert property (p_held_alone);
 
   property p_sram_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n) wr_sel |-> sram_count_r < SRAM_CNT_W'(EOC_ROWS);
@@ -510,7 +545,7 @@ module sby_eoc_buffer
   assert property (p_commit_forward);
 
   property p_spare_zero;
-    @(posedge i_clk) disable iff (!i_rst_n) append |-> append_row.spare == '0;
+    @(posedge i_clk) disable iff (!i_rst_n) append |-> append_row.spare == 1'b0;
   endproperty
   a_spare_zero :
   assert property (p_spare_zero);
@@ -521,6 +556,14 @@ module sby_eoc_buffer
   endproperty
   a_slot_order :
   assert property (p_slot_order);
+
+  property p_trunc_after_region;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    append && append_row.trunc |-> append_row.seg_end && (append_row.slot[0].hitmap != '0) &&
+        (append_row.slot[1].hitmap == '0);
+  endproperty
+  a_trunc_after_region :
+  assert property (p_trunc_after_region);
 
   for (genvar k = 0; k + 1 < EOC_VIEW; k++) begin : g_view_order
     property p_view_order;
@@ -550,14 +593,15 @@ module sby_eoc_buffer
   property p_clock_request;
     @(posedge i_clk) disable iff (!i_rst_n)
     !o_clk_req |-> (combine_count_nxt == combine_count_r) && (combine_slot_nxt == combine_slot_r) &&
-        (seg_lost_nxt == seg_lost_r) && (queue_row_nxt == queue_row_r) &&
-        (queue_head_nxt == queue_head_r) && (queue_tail_nxt == queue_tail_r) &&
-        (queue_count_nxt == queue_count_r) && (wr_addr_nxt == wr_addr_r) &&
-        (rd_addr_nxt == rd_addr_r) && (sram_count_nxt == sram_count_r) &&
-        (rd_pending_nxt == rd_pending_r) && (rd_row_valid_nxt == rd_row_valid_r) &&
-        (rd_row_nxt == rd_row_r) && (prefetch_ent_nxt == prefetch_ent_r) &&
-        (prefetch_count_nxt == prefetch_count_r) && (commit_nxt == commit_r) &&
-        (overflow_nxt == overflow_r) && !sram_cs;
+        (held_nxt == held_r) && (held_region_nxt == held_region_r) &&
+        (held_trunc_nxt == held_trunc_r) && (seg_lost_nxt == seg_lost_r) &&
+        (queue_row_nxt == queue_row_r) && (queue_head_nxt == queue_head_r) &&
+        (queue_tail_nxt == queue_tail_r) && (queue_count_nxt == queue_count_r) &&
+        (wr_addr_nxt == wr_addr_r) && (rd_addr_nxt == rd_addr_r) &&
+        (sram_count_nxt == sram_count_r) && (rd_pending_nxt == rd_pending_r) &&
+        (rd_row_valid_nxt == rd_row_valid_r) && (rd_row_nxt == rd_row_r) &&
+        (prefetch_ent_nxt == prefetch_ent_r) && (prefetch_count_nxt == prefetch_count_r) &&
+        (commit_nxt == commit_r) && (overflow_nxt == overflow_r) && !sram_cs;
   endproperty
   a_clock_request :
   assert property (p_clock_request);

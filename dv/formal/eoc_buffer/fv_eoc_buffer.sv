@@ -209,17 +209,6 @@ module fv_eoc_buffer
   assume property (@(posedge i_clk) !u_dut.drop);
 `endif
 
-  // Write contract of the sequencer: a region never follows a segment end in
-  // the next cycle, because the next read's first beat comes two cycles later.
-  logic end_written_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    end_written_r <= i_rst_n && i_wr_valid && i_wr_seg_end;
-  end
-
-  m_region_after_end :
-  assume property (@(posedge i_clk) !end_written_r || !(i_wr_valid && i_wr_region));
-
   m_pop_range :
   assume property (@(posedge i_clk) i_pop <= POP_W'(EOC_VIEW));
   m_pop_valid :

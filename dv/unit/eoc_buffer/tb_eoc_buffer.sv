@@ -125,7 +125,9 @@ module tb_eoc_buffer;
   bit clear_request;
   bit seg_started;
   bit last_was_end;
+  bit end_gap;  // no region in the cycle after a segment end
   int alloc_ahead;
+  longint back_to_back;  // regions written in the cycle after a segment end
 
   // Actions of the cycle just driven, applied to the model at the next edge.
   bit act_reset;
@@ -327,6 +329,7 @@ module tb_eoc_buffer;
   task automatic drive();
     int shown;
     bit can_write;
+    bit follows_end;
     clear = 1'b0;
     wr_valid = 1'b0;
     wr = '0;
@@ -360,17 +363,19 @@ module tb_eoc_buffer;
     endcase
     act_pop   = int'(pop);
 
-    // One idle cycle follows every segment end before a region, as the
-    // sequencer reads a new column first.
+    // With end_gap set, a region never follows a segment end in the next
+    // cycle, which is the timing of the sequencer.
     can_write = plan.size() > 0;
     if (can_write && plan[0].gap_before > 0) begin
       plan[0].gap_before--;
       can_write = 1'b0;
     end
-    if (can_write && last_was_end && plan[0].wr.has_region) can_write = 1'b0;
+    if (can_write && end_gap && last_was_end && plan[0].wr.has_region) can_write = 1'b0;
     if (can_write && !seg_started && window_full()) can_write = 1'b0;
+    follows_end  = last_was_end;
     last_was_end = 1'b0;
     if (can_write) begin
+      if (follows_end && plan[0].wr.has_region) back_to_back++;
       wr = plan[0].wr;
       wr.itag = model_commit;
       wr_valid = 1'b1;
@@ -465,6 +470,8 @@ module tb_eoc_buffer;
     int waited;
     waited = 0;
     while (plan.size() > 0) begin
+      // A builder that takes nothing would hold the window shut for good.
+      if (pop_mode == POP_NONE && !seg_started && window_full()) pop_mode = POP_ALL;
       step();
       waited++;
       if (waited > int'(WAIT_LIMIT) * 10) fail("write plan never completed");
@@ -722,8 +729,48 @@ module tb_eoc_buffer;
     random_traffic(6000);
     drain();
     gate_off = 1'b0;
-    $display("random seed %0d (gating %s): %0d cycles, %0d entries popped so far, %0d dropped",
-             seed, seed[0] ? "off" : "on", cycles, popped_total, drops - drops_before);
+    $display(
+        "random seed %0d (gating %s, end gap %s): %0d cycles, %0d entries popped so far, %0d dropped",
+        seed, seed[0] ? "off" : "on", end_gap ? "on" : "off", cycles, popped_total,
+        drops - drops_before);
+  endtask
+
+  // Regions in the cycle after segment ends, most of them truncated, while
+  // the builder takes nothing and then while it drains rows from the SRAM.
+  // Every region fits, so none may be dropped.
+  task automatic test_back_to_back_ends();
+    longint drops_before;
+    longint back_to_back_before;
+    drops_before = drops;
+    back_to_back_before = back_to_back;
+    end_gap = 1'b0;
+    for (int round = 0; round < 2; round++) begin
+      pop_mode = POP_NONE;
+      if (round == 1) begin
+        for (int s = 0; s < 20; s++) plan_segment(8, 1'b0, 1'b0, 0);
+        wait_plan_done();
+        run(10);
+        pop_mode = POP_ALL;
+      end
+      for (int s = 0; s < 10; s++) begin
+        plan_segment(1, 1'b1, 1'b0, 0);
+        plan_segment(3, 1'b1, 1'b0, 0);
+        plan_segment(0, 1'b1, 1'b0, 0);
+        plan_segment(2, 1'b1, 1'b1, 0);
+        plan_segment(1, 1'b1, 1'b0, 0);
+        plan_segment(4, 1'b0, 1'b0, 0);
+      end
+      wait_plan_done();
+      if (drops != drops_before) fail("a region that fits was dropped after a segment end");
+      drain();
+    end
+    end_gap = 1'b1;
+    if (back_to_back - back_to_back_before < 90) begin
+      fail($sformatf("only %0d regions followed a segment end", back_to_back - back_to_back_before
+           ));
+    end
+    $display("back-to-back ends: %0d regions in the cycle after a segment end, none dropped",
+             back_to_back - back_to_back_before);
   endtask
 
   task automatic test_idle_clock();
@@ -773,6 +820,8 @@ module tb_eoc_buffer;
     alloc_ahead = 0;
     seg_started = 1'b0;
     last_was_end = 1'b0;
+    end_gap = 1'b1;
+    back_to_back = 0;
     appended = 0;
     popped = 0;
     cycles = 0;
@@ -802,6 +851,10 @@ module tb_eoc_buffer;
     test_clear();
     test_reset_in_traffic();
     foreach (seeds[i]) test_random(seeds[i]);
+    test_back_to_back_ends();
+    end_gap = 1'b0;
+    foreach (seeds[i]) test_random(seeds[i] + 32'd1000);
+    end_gap = 1'b1;
 
     if (men_cycles != wen_cycles + ren_cycles) fail("chip select cycles differ from accesses");
     $display("chip select: %0d cycles for %0d writes and %0d reads", men_cycles, wen_cycles,
