@@ -4,4 +4,5 @@ dv/tb/sby_tb_cmd_driver.sv
 dv/tb/sby_tb_matrix.sv
 dv/tb/sby_tb_serializer.sv
 dv/tb/sby_tb_tests.sv
+dv/tb/sby_tb_cover.sv
 dv/tb/tb_top.sv

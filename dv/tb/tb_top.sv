@@ -128,6 +128,33 @@ module tb_top;
 
   sby_tb_tests u_tests (.i_clk(clk));
 
+  sby_tb_cover u_cover (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cmd           (cmd),
+      .i_mat_trig      (mat_trig),
+      .i_mat_trig_itag (mat_trig_itag),
+      .i_mat_clear     (mat_clear),
+      .i_col_probe     (col_probe),
+      .i_col_probe_itag(col_probe_itag),
+      .i_col_read      (col_read),
+      .i_col_read_itag (col_read_itag),
+      .i_col_abort     (col_abort),
+      .i_col_abort_itag(col_abort_itag),
+      .i_col_stat_valid(col_stat_valid),
+      .i_col_stat_hits (col_stat_hits),
+      .i_col_stat_itag (col_stat_itag),
+      .i_col_beat_valid(col_beat_valid),
+      .i_col_beat_itag (col_beat_itag),
+      .i_col_beat_qrow (col_beat_qrow),
+      .i_col_beat_last (col_beat_last),
+      .i_lane_valid    (lane_valid),
+      .i_lane_data     (lane_data),
+      .i_lane_ctrl     (lane_ctrl),
+      .i_lane_ready    (lane_ready),
+      .i_lane_pd       (lane_pd)
+  );
+
   // OUTPUTS DURING RESET
   // The first reset cycle may still show registered outputs, so the check
   // starts with the second.

@@ -1,0 +1,455 @@
+Sibuyan-ROC test plan
+=====================
+
+We verify the block from the interface specification at two levels. The
+top-level testbench (``dv/tb``) drives ``sby_top`` through its ports with a
+command driver, a pixel-matrix model that answers the 48 column buses, and
+one serializer model per lane. Its scoreboard rebuilds the dealt sequence
+from the lanes, decodes every stream with the C decoder, checks each event
+against the hits that were injected for its trigger, and compares each stream
+bit for bit with the C encoder. The four hardest units (EoC buffer, event
+builder, hit-map encoder, stream assembler) also have testbenches of their
+own under ``dv/unit``.
+
+Every test runs in ``make test``. A top-level test is named ``top_<name>``
+after its line in ``dv/tests/top_tests.txt`` (one run per listed seed), and a
+unit test ``unit_<unit>`` (three seeds each).
+
+Cover points
+------------
+
+The cover points are in ``dv/tb/sby_tb_cover.sv``, which ``tb_top``
+instantiates on the top's ports. They sample those ports and the
+testbench's transactions: the streams, events and regions that the C decoder
+rebuilds, the truncation causes that the scoreboard predicts from the
+stimulus, and the read-back bookkeeping. No point looks inside the design.
+
+``make coverage`` builds every testbench with Verilator's ``--coverage-user``
+besides line and branch coverage, runs every test of ``make test`` and
+merges the counts. A bin is named ``covergroup.coverpoint.bin`` (a cross bin
+``a_x_b``) and a cover property by its label. The run fails when the RTL's
+line and branch coverage is below 90 %, or when a bin or property is never hit
+and is not listed in ``dv/coverage/exclusions.txt``. A line there is either
+``<file> <first>-<last> <reason>`` for RTL lines or ``cover <name> <reason>``
+for a cover point.
+
+A few terms are derived from the ports and are used in the tables below:
+
+* A trigger command whose last symbol is in cycle t is accepted when
+  ``o_mat_trig`` is seen in cycle t + 2, and refused otherwise.
+* Outstanding triggers are accepted triggers whose events the decoder has not
+  yet completed. A backlog is at least four of them.
+* The chip is busy when the column bus carried a probe, read or beat, or a
+  lane a non-idle block, in the last 32 cycles.
+* A serializer stall is a non-idle block held for four cycles with ready low.
+  Ready comes once every four cycles, so a slot was skipped.
+* The truncation cause is the scoreboard's prediction from the stimulus:
+  overflow, timeout (an answer or beat later than the timeout), column error
+  (an injected bus fault) or clear. A truncated event with none of these is
+  counted as cut by the hit limit.
+
+Features and tests
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - tests
+     - cover points
+   * - Command port, sync lock, every symbol
+     - ``top_cmd_errors``, ``top_regs``, every top test
+     - ``command_symbols_cg``
+   * - Command errors and relock
+     - ``top_cmd_errors``, ``top_regs`` (saturation)
+     - ``command_errors_cg``
+   * - Triggers, ITAGs, 64 in flight and refusal
+     - ``top_burst_64``, ``top_refuse_retire``, ``top_reset_mid_traffic``,
+       ``top_col_stall`` (ITAGL reuse)
+     - ``triggers_cg``, ``in_flight_cg``
+   * - Register map, clamping, read-only and unmapped addresses
+     - ``top_regs``
+     - ``register_access_cg``, ``register_clamps_cg``
+   * - Counters
+     - ``top_regs``, ``top_cmd_errors``, ``top_burst_64``, ``top_col_stall``,
+       ``top_col_errors``, ``top_eoc_overflow``, ``top_counter_race``,
+       ``top_upsets``
+     - ``counters_cg``
+   * - Read-back queue and service period
+     - ``top_service_period``, ``top_regs``
+     - ``readback_cg``, ``lane_blocks_cg``
+   * - Column bus: probes, reads, beats, checks and timeout
+     - ``top_probe_overlap``, ``top_last_column_hit``, ``top_col_stall``,
+       ``top_col_errors``, ``top_counter_race``, ``top_random_occ``
+     - ``column_requests_cg``, ``column_answers_cg``, ``column_beats_cg``,
+       ``column_events_cg``
+   * - Watermark and EoC overflow
+     - ``top_eoc_overflow``, ``unit_eoc_buffer``
+     - ``truncation_cg``, ``counters_cg``
+   * - Event order, regions, islast and isneighbor
+     - every top test, ``unit_event_builder``
+     - ``events_cg``, ``regions_cg``
+   * - Plain and binary-tree hit maps, ToT on and off
+     - ``top_full_region``, ``top_random_occ``, ``top_tree_vs_plain``,
+       ``unit_hitmap_encoder``
+     - ``regions_cg``, ``streams_cg``
+   * - Streams: events per stream, tags, NS, chip ID, padding
+     - ``top_backlog_n``, ``top_boundary_63``, ``top_chipid_multiblock``,
+       ``top_format_backlog``, ``unit_stream_assembler``
+     - ``streams_cg``, ``events_cg``
+   * - Hit limit and truncation marker
+     - ``top_regs``, ``top_format_backlog``, ``top_clear_mid``,
+       ``top_col_stall``, ``top_col_errors``, ``top_eoc_overflow``
+     - ``truncation_cg``
+   * - Lanes: deal, idle blocks, backpressure
+     - ``top_lane_change``, ``top_utilization``, ``top_random_occ``
+     - ``lane_blocks_cg``, ``lane_stalls_cg``
+   * - Format change, markers and lane power-down
+     - ``top_format_backlog``, ``top_lane_change``
+     - ``format_changes_cg``, ``lane_power_cg``
+   * - Clear
+     - ``top_clear_mid``
+     - ``clears_cg``, ``strobe_with_clear``
+   * - Reset and the first cycles after it
+     - ``top_reset_mid_traffic``, ``top_cmd_errors``, every top test
+     - ``resets_cg``, the reset cover properties
+   * - Clock gating and upsets
+     - ``top_power_low_occ``, ``top_power_high_occ``, ``top_upsets``
+     - none at the ports (``counters_cg`` for SEU_CORRECTED)
+
+The measured targets (empty-event latency, payload utilization, clock-enabled
+flops, tree against plain size) are checked by their tests and reported in
+the README. They are not cover points.
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - case
+     - test
+     - cover point
+   * - Empty event
+     - ``top_empty_event``
+     - ``events_cg.regions_x_truncated.empty_x_whole``
+   * - Stream ending exactly on a 63-bit boundary
+     - ``top_boundary_63``
+     - ``streams_cg.boundary_x_chipid.exact_x_off``
+   * - Stream ending exactly on a 61-bit boundary with chip ID
+     - ``top_boundary_63``
+     - ``streams_cg.boundary_x_chipid.exact_x_on``
+   * - Full 16-pixel region in tree mode (a 30-bit tree)
+     - ``top_full_region``
+     - ``regions_cg.mode_x_hits.tree_x_full``
+   * - Chip ID with a multi-block event
+     - ``top_chipid_multiblock``
+     - ``streams_cg.chipid_single_event.multi_block``
+   * - Lane-count change while a trigger backlog waits
+     - ``top_lane_change``
+     - ``format_changes_cg.backlog_lane_change.waiting``
+   * - Stream closed before N events
+     - ``top_empty_event`` and most others
+     - ``streams_cg.closed_early.early``
+   * - 64 triggers in flight and the 65th refused
+     - ``top_burst_64``, ``top_refuse_retire``
+     - ``in_flight_cg.count.full``, ``triggers_cg.decision.refused``
+   * - Counter write and increment in one cycle
+     - ``top_counter_race``
+     - ``column_events_cg.kind.two_beats_in_group`` (the increment's cause)
+   * - Access in the first cycle after reset
+     - ``top_reset_mid_traffic``, every top test
+     - ``sync_first_after_reset``, ``command_second_after_reset``,
+       ``block_first_after_reset``
+
+Command port and triggers
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - point
+     - bins
+     - sampled
+   * - ``command_symbols_cg.symbol``
+     - sync and any other symbol while unlocked, idle, sync, trigger, read,
+       write and clear as a header, data symbol inside a command
+     - every symbol outside reset
+   * - ``command_symbols_cg.nibble``
+     - each nibble 0 to 15
+     - every data symbol
+   * - ``command_errors_cg.kind``
+     - invalid symbol as a header, data symbol as a header, command cut by a
+       header, command cut by sync (relock), invalid symbol inside a command
+     - every command error
+   * - ``command_errors_cg.cut_command``
+     - trigger, read, write
+     - the command that was cut
+   * - ``triggers_cg.decision``
+     - accepted, refused
+     - two cycles after each decoded trigger
+   * - ``triggers_cg.itagl``
+     - ITAGL 0, 63, 64 and 127 (both laps and the wrap)
+     - every accepted trigger
+   * - ``triggers_cg.fastest_rate``
+     - a trigger three cycles after the previous one
+     - every accepted trigger
+   * - ``in_flight_cg.count``
+     - 0, 1 to 63, 64
+     - every read-back of IN_FLIGHT
+
+Registers and read-back
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - point
+     - bins
+     - sampled
+   * - ``register_access_cg.read``
+     - each of the 20 mapped addresses, unmapped
+     - every decoded read
+   * - ``register_access_cg.written``
+     - each of the 8 configuration registers and 9 counters, read-only,
+       unmapped
+     - every decoded write
+   * - ``register_clamps_cg.kind``
+     - FORMAT and POWER with bits outside their fields, LANES 3,
+       EVENTS_PER_STREAM 0, above 16 and above its 5-bit field, COL_TIMEOUT
+       below 4, EOC_WATERMARK above 512, SERVICE_PERIOD 0
+     - every write that stores a value other than the one written
+   * - ``counters_cg.counted``
+     - each of the 9 counters read above zero
+     - every read-back block
+   * - ``counters_cg.saturated``
+     - a counter read as 0xFFFF
+     - every read-back block of a counter
+   * - ``readback_cg.kind``
+     - read-back blocks back to back, a read-back block sent with a backlog,
+       a read dropped with the queue full
+     - every read-back block and every dropped read
+
+Column bus
+----------
+
+Each status answer is matched with the oldest probe its column still owes,
+and each beat with the read of its group. Aborts and clears remove what
+they cancel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - point
+     - bins
+     - sampled
+   * - ``column_requests_cg.probe_group``
+     - each group 0 to 7
+     - every probe
+   * - ``column_requests_cg.second_probe``
+     - a probe within two cycles of the group's previous one
+     - every probe
+   * - ``column_requests_cg.read_column``
+     - each column 0 to 47
+     - every read
+   * - ``column_answers_cg.kind``
+     - two cycles after the probe, later, wrong ITAGL, with no probe owed
+       (after an abort or clear)
+     - every status answer
+   * - ``column_answers_cg.hits``
+     - no hits, hits
+     - every status answer
+   * - ``column_beats_cg.kind``
+     - first beat two cycles after the read, first beat later, next beat,
+       beat after a gap, beat from a column not being read, wrong ITAGL, qrow
+       not above the previous one, beat after its column was aborted
+     - every region beat
+   * - ``column_beats_cg.qrow``, ``last_beat``
+     - qrow 0, 1 to 190 and 191, last beat
+     - every accepted beat
+   * - ``column_events_cg.kind``
+     - status answer and beat in one group and cycle, beats of two columns of
+       one group in one cycle, abort outside a clear (a timeout)
+     - every cycle
+
+Streams, events and regions
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - point
+     - bins
+     - sampled
+   * - ``streams_cg.events``
+     - 1 to 16 events
+     - every decoded stream
+   * - ``streams_cg.closed_early``
+     - fewer events than the smallest EVENTS_PER_STREAM of the test
+     - every decoded stream
+   * - ``streams_cg.mode``, ``lanes``, ``mode_x_lanes``
+     - plain and tree with ToT on and off, crossed with 1, 2 and 4 lanes
+     - every decoded stream
+   * - ``streams_cg.blocks``, ``chipid``, ``chipid_x_blocks``
+     - 1, 2 and 3 or more blocks, with chip ID on and off
+     - every decoded stream
+   * - ``streams_cg.chip_id``
+     - chip ID 0 to 3
+     - every stream with chip ID
+   * - ``streams_cg.boundary_x_chipid``
+     - payload ending exactly on a block, with and without chip ID
+     - every stream of two or more blocks
+   * - ``streams_cg.chipid_single_event``
+     - one event over two or more blocks with chip ID
+     - every decoded stream
+   * - ``events_cg.tag_field``
+     - 8-bit trigger tag, internal tag
+     - every decoded event
+   * - ``events_cg.regions_x_truncated``
+     - 0, 1, 2 to 15 and 16 or more regions, whole and truncated
+     - every decoded event
+   * - ``truncation_cg.cause_x_marker``
+     - overflow, timeout, column error, hit limit and clear, with the marker
+       after the tag or after a region
+     - every truncated event, once per predicted cause
+   * - ``regions_cg.mode_x_hits``
+     - 1, 2 to 15 and 16 hit pixels, plain and tree
+     - every decoded region
+   * - ``regions_cg.ccol``, ``qrow``, ``neighbor``
+     - ccol 1, 2 to 47 and 48, qrow 0, 1 to 190 and 191, qrow sent and
+       neighbor
+     - every decoded region
+   * - ``regions_cg.tot``
+     - a ToT of 0, of 15, and both in one region
+     - every region with ToT on
+
+Lanes
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - point
+     - bins
+     - sampled
+   * - ``lane_blocks_cg.lane_x_kind``
+     - each lane with a first data block (NS), a later data block, an idle
+       block, a read-back block and a format marker
+     - every block taken
+   * - ``lane_stalls_cg.lane``
+     - each lane
+     - every serializer stall
+   * - ``lane_power_cg.lane_x_edge``
+     - lanes 1 to 3 powered up and powered down
+     - every change of ``o_lane_pd``
+   * - ``format_changes_cg.lanes_change``
+     - old against new lane count (1, 2, 4)
+     - every format marker on lane 0
+   * - ``format_changes_cg.backlog_lane_change``
+     - a lane-count change with a backlog
+     - every format marker on lane 0
+   * - ``format_changes_cg`` field changes
+     - hit-map mode, ToT enable and chip-ID enable changed
+     - every format marker on lane 0
+
+Clear and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - point
+     - bins
+     - sampled
+   * - ``clears_cg``
+     - triggers outstanding or none, chip busy or quiet
+     - every decoded clear
+   * - ``strobe_with_clear``
+     - ``o_mat_trig`` and ``o_mat_clear`` in one cycle
+     - every cycle
+   * - ``resets_cg``
+     - triggers outstanding or none, chip busy
+     - the first cycle of every reset
+   * - ``command_straddles_reset``
+     - a symbol other than idle in the last reset cycle, then a data symbol
+     - every cycle
+   * - ``sync_first_after_reset``
+     - sync in the first cycle after reset
+     - every cycle
+   * - ``command_second_after_reset``
+     - a trigger, read or write header right after that sync
+     - every cycle
+   * - ``block_first_after_reset``
+     - a block taken on lane 0 in the first cycle after reset
+     - every cycle
+   * - ``answer_and_beat_in_group``
+     - a status answer and a beat in one group and cycle
+     - every cycle
+
+Points not yet reached
+----------------------
+
+No test reaches the points below. Each is listed in
+``dv/coverage/exclusions.txt`` with its reason until the test exists, and
+the line is removed when the test lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - point
+     - stimulus
+     - expected at the ports
+   * - ``column_answers_cg.kind.wrong_itag``
+     - one column answers a probe with the ITAGL's lowest bit flipped
+     - COL_ERRORS counts one, the event carries the marker, the other
+       columns of the group are read
+   * - ``column_answers_cg.kind.unexpected``, ``column_beats_cg.kind.after_abort``
+     - a column holds its status answer, or stalls its drain, past the
+       timeout and then sends it after the abort
+     - COL_TIMEOUTS counts one, COL_ERRORS does not count, the late answer
+       or beat adds no region, the event carries the marker
+   * - ``command_errors_cg.cut_command.read``
+     - ``8'h2D``, one data symbol, then a header
+     - CMD_ERRORS counts one, no read-back block, the decoder unlocks
+   * - ``command_symbols_cg.symbol.sync``
+     - sync while the decoder is locked, between commands
+     - no error is counted and CHIP_STATUS still reads 1
+   * - ``streams_cg.events.seven``, ``streams_cg.events.ten``
+     - a backlog of complete events with EVENTS_PER_STREAM 7 and 10, as in
+       ``top_backlog_n``
+     - every stream but the last holds exactly N events
+   * - ``truncation_cg.cause_x_marker.timeout_x_after_tag``
+     - an event whose only column with hits holds its status answer past
+       the timeout
+     - the event is its tag and the marker, COL_TIMEOUTS counts one
+   * - ``truncation_cg.cause_x_marker.column_error_x_after_tag``
+     - an event whose only column sends a bad first beat and nothing else
+     - the event is its tag and the marker, COL_ERRORS counts one
+   * - ``truncation_cg.cause_x_marker.overflow_x_after_tag``
+     - an event whose regions all reach an end-of-column buffer already
+       filled by older events (watermark 0, lanes held)
+     - the event is its tag and the marker, EOC_OVERFLOW counts each region
+   * - ``events_cg.regions_x_truncated.one_x_truncated``
+     - two regions in one ccol, HIT_LIMIT equal to the hits of the first
+     - the first region with islast set, then the marker, HIT_LIMIT_TRUNC
+       counts one
+   * - ``register_access_cg.written`` for TRIG_REFUSED, EOC_OVERFLOW,
+       COL_TIMEOUTS, HIT_LIMIT_TRUNC and SEU_CORRECTED
+     - a write of any value once the counter has counted
+     - the counter reads 0
+   * - ``register_clamps_cg.kind`` for FORMAT, POWER and EVENTS_PER_STREAM
+       with bits above their fields
+     - writes of 0xFFE3 to FORMAT, 0xFFFE to POWER and 0x0101 to
+       EVENTS_PER_STREAM
+     - reads of 0x0003, 0 and 16. The expected value compares the whole
+       word with the range, which the scoreboard's clamp does not yet do
+       (it masks the field first and would expect 1).

@@ -1,0 +1,883 @@
+// Cover points of the test plan, sampled at the top's ports and from the testbench transactions.
+module sby_tb_cover
+  import sby_tb_pkg::*;
+(
+    input logic                                              i_clk,
+    input logic                                              i_rst_n,
+    input logic [                 7:0]                       i_cmd,
+    input logic                                              i_mat_trig,
+    input logic [sby_pkg::ITAGL_W-1:0]                       i_mat_trig_itag,
+    input logic                                              i_mat_clear,
+    input logic [      COLUMN_GROUPS-1:0]                       i_col_probe,
+    input logic [      COLUMN_GROUPS-1:0][sby_pkg::ITAGL_W-1:0] i_col_probe_itag,
+    input logic [        MATRIX_CCOLS-1:0]                       i_col_read,
+    input logic [      COLUMN_GROUPS-1:0][sby_pkg::ITAGL_W-1:0] i_col_read_itag,
+    input logic [        MATRIX_CCOLS-1:0]                       i_col_abort,
+    input logic [      COLUMN_GROUPS-1:0][sby_pkg::ITAGL_W-1:0] i_col_abort_itag,
+    input logic [        MATRIX_CCOLS-1:0]                       i_col_stat_valid,
+    input logic [        MATRIX_CCOLS-1:0]                       i_col_stat_hits,
+    input logic [        MATRIX_CCOLS-1:0][sby_pkg::ITAGL_W-1:0] i_col_stat_itag,
+    input logic [        MATRIX_CCOLS-1:0]                       i_col_beat_valid,
+    input logic [        MATRIX_CCOLS-1:0][sby_pkg::ITAGL_W-1:0] i_col_beat_itag,
+    input logic [        MATRIX_CCOLS-1:0][ sby_pkg::QROW_W-1:0] i_col_beat_qrow,
+    input logic [        MATRIX_CCOLS-1:0]                       i_col_beat_last,
+    input logic [       LANE_PORTS-1:0]                       i_lane_valid,
+    input logic [       LANE_PORTS-1:0][sby_pkg::BLOCK_W-1:0] i_lane_data,
+    input logic [       LANE_PORTS-1:0]                       i_lane_ctrl,
+    input logic [       LANE_PORTS-1:0]                       i_lane_ready,
+    input logic [       LANE_PORTS-1:0]                       i_lane_pd
+);
+
+  localparam longint NOMINAL_LATENCY = 2;
+  localparam longint BUSY_WINDOW = 32;  // cycles of bus or lane activity that make a reset or clear mid-traffic
+  localparam int BACKLOG_MIN = 4;  // accepted triggers whose events have not been decoded
+  localparam longint FASTEST_TRIGGER_SPACING = 3;
+  localparam int STALL_CYCLES = 4;  // ready low this long with a block held means a skipped slot
+  localparam int COUNTER_SATURATED = 'hFFFF;
+  localparam int MAX_EVENTS = 16;
+
+  typedef enum int {
+    SYMBOL_UNLOCKED_SYNC,
+    SYMBOL_UNLOCKED_OTHER,
+    SYMBOL_IDLE,
+    SYMBOL_SYNC,
+    SYMBOL_TRIGGER,
+    SYMBOL_READ,
+    SYMBOL_WRITE,
+    SYMBOL_CLEAR,
+    SYMBOL_DATA
+  } symbol_e;
+
+  typedef enum int {
+    ERROR_INVALID_HEADER,
+    ERROR_DATA_HEADER,
+    ERROR_CUT_BY_HEADER,
+    ERROR_CUT_BY_SYNC,
+    ERROR_INVALID_IN_COMMAND
+  } command_error_e;
+
+  typedef enum int {
+    CLAMP_FORMAT_EXTRA_BITS,
+    CLAMP_LANES_THREE,
+    CLAMP_EPS_LOW,
+    CLAMP_EPS_HIGH,
+    CLAMP_EPS_UPPER_BITS,
+    CLAMP_TIMEOUT_LOW,
+    CLAMP_WATERMARK_HIGH,
+    CLAMP_SERVICE_LOW,
+    CLAMP_POWER_EXTRA_BITS,
+    CLAMP_NONE
+  } clamp_e;
+
+  typedef enum int {
+    ANSWER_NOMINAL,
+    ANSWER_LATE,
+    ANSWER_WRONG_ITAG,
+    ANSWER_UNEXPECTED
+  } answer_e;
+
+  typedef enum int {
+    BEAT_FIRST_NOMINAL,
+    BEAT_FIRST_LATE,
+    BEAT_NEXT,
+    BEAT_AFTER_GAP,
+    BEAT_OTHER_COLUMN,
+    BEAT_WRONG_ITAG,
+    BEAT_QROW_NOT_ASCENDING,
+    BEAT_AFTER_ABORT
+  } beat_e;
+
+  typedef enum int {
+    BLOCK_DATA_FIRST,
+    BLOCK_DATA_LATER,
+    BLOCK_IDLE,
+    BLOCK_READBACK,
+    BLOCK_MARKER
+  } block_e;
+
+  typedef enum int {
+    CAUSE_OVERFLOW,
+    CAUSE_TIMEOUT,
+    CAUSE_COLUMN_ERROR,
+    CAUSE_HIT_LIMIT,
+    CAUSE_CLEAR
+  } cause_e;
+
+  // COMMANDS
+  covergroup command_symbols_cg with function sample (symbol_e symbol, int nibble);
+    symbol: coverpoint symbol {
+      bins unlocked_sync = {SYMBOL_UNLOCKED_SYNC};
+      bins unlocked_other = {SYMBOL_UNLOCKED_OTHER};
+      bins idle = {SYMBOL_IDLE};
+      bins sync = {SYMBOL_SYNC};
+      bins trigger = {SYMBOL_TRIGGER};
+      bins read = {SYMBOL_READ};
+      bins write = {SYMBOL_WRITE};
+      bins clear = {SYMBOL_CLEAR};
+      bins data = {SYMBOL_DATA};
+    }
+    nibble: coverpoint nibble {bins value[] = {[0 : 15]};}
+  endgroup
+
+  covergroup command_errors_cg with function sample (command_error_e kind, symbol_e cut);
+    kind: coverpoint kind {
+      bins invalid_header = {ERROR_INVALID_HEADER};
+      bins data_header = {ERROR_DATA_HEADER};
+      bins cut_by_header = {ERROR_CUT_BY_HEADER};
+      bins cut_by_sync = {ERROR_CUT_BY_SYNC};
+      bins invalid_in_command = {ERROR_INVALID_IN_COMMAND};
+    }
+    cut_command: coverpoint cut {
+      bins trigger = {SYMBOL_TRIGGER}; bins read = {SYMBOL_READ}; bins write = {SYMBOL_WRITE};
+    }
+  endgroup
+
+  // TRIGGERS AND IN FLIGHT
+  covergroup triggers_cg with function sample (bit accepted, int itagl, bit fastest);
+    decision: coverpoint accepted {bins refused = {0}; bins accepted = {1};}
+    itagl: coverpoint itagl iff (accepted) {
+      bins first = {0}; bins lap_end = {63}; bins lap_start = {64}; bins wrap = {127};
+    }
+    fastest_rate: coverpoint fastest iff (accepted) {bins three_cycles = {1};}
+  endgroup
+
+  covergroup in_flight_cg with function sample (int count);
+    count: coverpoint count {bins none = {0}; bins some = {[1 : 63]}; bins full = {64};}
+  endgroup
+
+  // REGISTERS
+  covergroup register_access_cg with function sample (bit write, int address);
+    read: coverpoint address iff (!write) {
+      bins format = {ADDR_FORMAT};
+      bins lanes = {ADDR_LANES};
+      bins events_per_stream = {ADDR_EVENTS_PER_STREAM};
+      bins hit_limit = {ADDR_HIT_LIMIT};
+      bins col_timeout = {ADDR_COL_TIMEOUT};
+      bins eoc_watermark = {ADDR_EOC_WATERMARK};
+      bins service_period = {ADDR_SERVICE_PERIOD};
+      bins power = {ADDR_POWER};
+      bins trig_accepted = {ADDR_TRIG_ACCEPTED};
+      bins trig_refused = {ADDR_TRIG_REFUSED};
+      bins eoc_overflow = {ADDR_EOC_OVERFLOW};
+      bins col_timeouts = {ADDR_COL_TIMEOUTS};
+      bins col_errors = {ADDR_COL_ERRORS};
+      bins hit_limit_trunc = {ADDR_HIT_LIMIT_TRUNC};
+      bins cmd_errors = {ADDR_CMD_ERRORS};
+      bins seu_corrected = {ADDR_SEU_CORRECTED};
+      bins readback_dropped = {ADDR_READBACK_DROPPED};
+      bins in_flight = {ADDR_IN_FLIGHT};
+      bins chip_status = {ADDR_CHIP_STATUS};
+      bins chip_id_code = {ADDR_CHIP_ID_CODE};
+      bins unmapped = {['h08 : 'h0F], ['h1B : 'h1E], ['h20 : 'hFF]};
+    }
+    written: coverpoint address iff (write) {
+      bins format = {ADDR_FORMAT};
+      bins lanes = {ADDR_LANES};
+      bins events_per_stream = {ADDR_EVENTS_PER_STREAM};
+      bins hit_limit = {ADDR_HIT_LIMIT};
+      bins col_timeout = {ADDR_COL_TIMEOUT};
+      bins eoc_watermark = {ADDR_EOC_WATERMARK};
+      bins service_period = {ADDR_SERVICE_PERIOD};
+      bins power = {ADDR_POWER};
+      bins trig_accepted = {ADDR_TRIG_ACCEPTED};
+      bins trig_refused = {ADDR_TRIG_REFUSED};
+      bins eoc_overflow = {ADDR_EOC_OVERFLOW};
+      bins col_timeouts = {ADDR_COL_TIMEOUTS};
+      bins col_errors = {ADDR_COL_ERRORS};
+      bins hit_limit_trunc = {ADDR_HIT_LIMIT_TRUNC};
+      bins cmd_errors = {ADDR_CMD_ERRORS};
+      bins seu_corrected = {ADDR_SEU_CORRECTED};
+      bins readback_dropped = {ADDR_READBACK_DROPPED};
+      bins read_only = {ADDR_IN_FLIGHT, ADDR_CHIP_STATUS, ADDR_CHIP_ID_CODE};
+      bins unmapped = {['h08 : 'h0F], ['h1B : 'h1E], ['h20 : 'hFF]};
+    }
+  endgroup
+
+  covergroup register_clamps_cg with function sample (clamp_e kind);
+    kind: coverpoint kind {
+      bins format_extra_bits = {CLAMP_FORMAT_EXTRA_BITS};
+      bins lanes_three = {CLAMP_LANES_THREE};
+      bins events_per_stream_low = {CLAMP_EPS_LOW};
+      bins events_per_stream_high = {CLAMP_EPS_HIGH};
+      bins events_per_stream_upper_bits = {CLAMP_EPS_UPPER_BITS};
+      bins col_timeout_low = {CLAMP_TIMEOUT_LOW};
+      bins eoc_watermark_high = {CLAMP_WATERMARK_HIGH};
+      bins service_period_low = {CLAMP_SERVICE_LOW};
+      bins power_extra_bits = {CLAMP_POWER_EXTRA_BITS};
+    }
+  endgroup
+
+  // Counters seen above zero in a read-back block
+  covergroup counters_cg with function sample (int address, int value);
+    counted: coverpoint address iff (value != 0) {
+      bins trig_accepted = {ADDR_TRIG_ACCEPTED};
+      bins trig_refused = {ADDR_TRIG_REFUSED};
+      bins eoc_overflow = {ADDR_EOC_OVERFLOW};
+      bins col_timeouts = {ADDR_COL_TIMEOUTS};
+      bins col_errors = {ADDR_COL_ERRORS};
+      bins hit_limit_trunc = {ADDR_HIT_LIMIT_TRUNC};
+      bins cmd_errors = {ADDR_CMD_ERRORS};
+      bins seu_corrected = {ADDR_SEU_CORRECTED};
+      bins readback_dropped = {ADDR_READBACK_DROPPED};
+    }
+    saturated: coverpoint value iff (address inside {[ADDR_TRIG_ACCEPTED : ADDR_READBACK_DROPPED]}) {
+      bins any_counter = {COUNTER_SATURATED};
+    }
+  endgroup
+
+  covergroup readback_cg with function sample (int event_kind);
+    kind: coverpoint event_kind {
+      bins back_to_back = {0};  // no data block dealt since the last read-back
+      bins with_backlog = {1};
+      bins dropped_queue_full = {2};
+    }
+  endgroup
+
+  // COLUMN BUS
+  covergroup column_requests_cg with function sample (int group, bit overlap, int column);
+    probe_group: coverpoint group iff (column < 0) {bins group[] = {[0 : COLUMN_GROUPS - 1]};}
+    second_probe: coverpoint overlap iff (column < 0) {bins outstanding = {1};}
+    read_column: coverpoint column iff (column >= 0) {bins ccol[] = {[0 : MATRIX_CCOLS - 1]};}
+  endgroup
+
+  covergroup column_answers_cg with function sample (answer_e kind, bit hits);
+    kind: coverpoint kind {
+      bins nominal = {ANSWER_NOMINAL};
+      bins late = {ANSWER_LATE};
+      bins wrong_itag = {ANSWER_WRONG_ITAG};
+      bins unexpected = {ANSWER_UNEXPECTED};
+    }
+    hits: coverpoint hits {bins empty = {0}; bins hits = {1};}
+  endgroup
+
+  covergroup column_beats_cg with function sample (beat_e kind, int qrow, bit last);
+    kind: coverpoint kind {
+      bins first_nominal = {BEAT_FIRST_NOMINAL};
+      bins first_late = {BEAT_FIRST_LATE};
+      bins next = {BEAT_NEXT};
+      bins after_gap = {BEAT_AFTER_GAP};
+      bins other_column = {BEAT_OTHER_COLUMN};
+      bins wrong_itag = {BEAT_WRONG_ITAG};
+      bins qrow_not_ascending = {BEAT_QROW_NOT_ASCENDING};
+      bins after_abort = {BEAT_AFTER_ABORT};
+    }
+    qrow: coverpoint qrow iff (kind <= BEAT_AFTER_GAP) {
+      bins first = {0}; bins middle = {[1 : MATRIX_QROWS - 2]}; bins last = {MATRIX_QROWS - 1};
+    }
+    last_beat: coverpoint last iff (kind <= BEAT_AFTER_GAP) {bins last = {1};}
+  endgroup
+
+  covergroup column_events_cg with function sample (int kind);
+    kind: coverpoint kind {
+      bins answer_and_beat_in_group = {0}; bins two_beats_in_group = {1}; bins timeout_abort = {2};
+    }
+  endgroup
+
+  // LANES
+  covergroup lane_blocks_cg with function sample (int lane, block_e kind);
+    lane: coverpoint lane {bins lane[] = {[0 : LANE_PORTS - 1]};}
+    kind: coverpoint kind {
+      bins data_first = {BLOCK_DATA_FIRST};
+      bins data_later = {BLOCK_DATA_LATER};
+      bins idle = {BLOCK_IDLE};
+      bins readback = {BLOCK_READBACK};
+      bins marker = {BLOCK_MARKER};
+    }
+    lane_x_kind: cross lane, kind;
+  endgroup
+
+  covergroup lane_stalls_cg with function sample (int lane);
+    lane: coverpoint lane {bins lane[] = {[0 : LANE_PORTS - 1]};}
+  endgroup
+
+  covergroup lane_power_cg with function sample (int lane, bit down);
+    lane: coverpoint lane {bins lane_1 = {1}; bins lane_2 = {2}; bins lane_3 = {3};}
+    edge_kind: coverpoint down {bins powered_up = {0}; bins powered_down = {1};}
+    lane_x_edge: cross lane, edge_kind;
+  endgroup
+
+  covergroup format_changes_cg with function sample (
+      int old_lanes,
+      int new_lanes,
+      bit backlog,
+      bit tree_changed,
+      bit tot_changed,
+      bit chipid_changed
+  );
+    old_lanes: coverpoint old_lanes {bins one = {1}; bins two = {2}; bins four = {4};}
+    new_lanes: coverpoint new_lanes {bins one = {1}; bins two = {2}; bins four = {4};}
+    lanes_change: cross old_lanes, new_lanes;
+    backlog_lane_change: coverpoint backlog iff (old_lanes != new_lanes) {bins waiting = {1};}
+    tree_changed: coverpoint tree_changed {bins changed = {1};}
+    tot_changed: coverpoint tot_changed {bins changed = {1};}
+    chipid_changed: coverpoint chipid_changed {bins changed = {1};}
+  endgroup
+
+  // STREAMS, EVENTS AND REGIONS
+  covergroup streams_cg with function sample (
+      int events,
+      bit early,
+      int mode,
+      int lanes,
+      int blocks,
+      bit chipid_en,
+      int chip_id,
+      bit boundary
+  );
+    events: coverpoint events {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+      bins five = {5};
+      bins six = {6};
+      bins seven = {7};
+      bins eight = {8};
+      bins nine = {9};
+      bins ten = {10};
+      bins eleven = {11};
+      bins twelve = {12};
+      bins thirteen = {13};
+      bins fourteen = {14};
+      bins fifteen = {15};
+      bins sixteen = {16};
+    }
+    closed_early: coverpoint early {bins early = {1};}
+    mode: coverpoint mode {
+      bins plain_tot_off = {0};
+      bins tree_tot_off = {1};
+      bins plain_tot_on = {2};
+      bins tree_tot_on = {3};
+    }
+    lanes: coverpoint lanes {bins one = {1}; bins two = {2}; bins four = {4};}
+    mode_x_lanes: cross mode, lanes;
+    blocks: coverpoint blocks {bins one = {1}; bins two = {2}; bins more = {[3 : $]};}
+    chipid: coverpoint chipid_en {bins off = {0}; bins on = {1};}
+    chipid_x_blocks: cross chipid, blocks;
+    chip_id: coverpoint chip_id iff (chipid_en) {bins value[] = {[0 : 3]};}
+    boundary: coverpoint boundary iff (blocks > 1) {bins exact = {1};}
+    boundary_x_chipid: cross boundary, chipid;
+    chipid_single_event: coverpoint blocks iff (chipid_en && events == 1) {
+      bins multi_block = {[2 : $]};
+    }
+  endgroup
+
+  covergroup events_cg with function sample (bit first, int regions, bit truncated);
+    tag_field: coverpoint first {bins internal_tag = {0}; bins trigger_tag = {1};}
+    regions: coverpoint regions {
+      bins empty = {0}; bins one = {1}; bins some = {[2 : 15]}; bins many = {[16 : $]};
+    }
+    truncated: coverpoint truncated {bins whole = {0}; bins truncated = {1};}
+    regions_x_truncated: cross regions, truncated;
+  endgroup
+
+  covergroup truncation_cg with function sample (cause_e cause, bit after_tag);
+    cause: coverpoint cause {
+      bins overflow = {CAUSE_OVERFLOW};
+      bins timeout = {CAUSE_TIMEOUT};
+      bins column_error = {CAUSE_COLUMN_ERROR};
+      bins hit_limit = {CAUSE_HIT_LIMIT};
+      bins clear = {CAUSE_CLEAR};
+    }
+    marker: coverpoint after_tag {bins after_region = {0}; bins after_tag = {1};}
+    cause_x_marker: cross cause, marker;
+  endgroup
+
+  covergroup regions_cg with function sample (
+      bit tree, int hits, int ccol, int qrow, bit neighbor, int tot_extremes
+  );
+    mode: coverpoint tree {bins plain = {0}; bins tree = {1};}
+    hits: coverpoint hits {bins single = {1}; bins some = {[2 : 15]}; bins full = {16};}
+    mode_x_hits: cross mode, hits;
+    ccol: coverpoint ccol {
+      bins first = {1}; bins middle = {[2 : MATRIX_CCOLS - 1]}; bins last = {MATRIX_CCOLS};
+    }
+    qrow: coverpoint qrow {
+      bins first = {0}; bins middle = {[1 : MATRIX_QROWS - 2]}; bins last = {MATRIX_QROWS - 1};
+    }
+    neighbor: coverpoint neighbor {bins qrow_sent = {0}; bins neighbor = {1};}
+    tot: coverpoint tot_extremes {bins zero = {1}; bins fifteen = {2}; bins both = {3};}
+  endgroup
+
+  // CLEAR AND RESET
+  covergroup clears_cg with function sample (bit waiting, bit busy);
+    triggers_waiting: coverpoint waiting {bins none = {0}; bins waiting = {1};}
+    bus_busy: coverpoint busy {bins quiet = {0}; bins busy = {1};}
+  endgroup
+
+  covergroup resets_cg with function sample (bit waiting, bit busy);
+    triggers_waiting: coverpoint waiting {bins none = {0}; bins waiting = {1};}
+    bus_busy: coverpoint busy {bins busy = {1};}
+  endgroup
+
+  command_symbols_cg command_symbols = new();
+  command_errors_cg command_errors = new();
+  triggers_cg triggers = new();
+  in_flight_cg in_flight = new();
+  register_access_cg register_access = new();
+  register_clamps_cg register_clamps = new();
+  counters_cg counters = new();
+  readback_cg readback = new();
+  column_requests_cg column_requests = new();
+  column_answers_cg column_answers = new();
+  column_beats_cg column_beats = new();
+  column_events_cg column_events = new();
+  lane_blocks_cg lane_blocks = new();
+  lane_stalls_cg lane_stalls = new();
+  lane_power_cg lane_power = new();
+  format_changes_cg format_changes = new();
+  streams_cg streams = new();
+  events_cg events = new();
+  truncation_cg truncation = new();
+  regions_cg regions = new();
+  clears_cg clears = new();
+  resets_cg resets = new();
+
+  // MONITOR STATE
+  longint now = 0;
+  longint last_busy = -1000;
+  bit previous_rst_n = 1'b0;
+
+  bit locked = 1'b0;
+  symbol_e header = SYMBOL_IDLE;
+  int needed = 0;
+  int value = 0;
+  longint trigger_due[$];  // cycle of the strobe of a decoded trigger
+  longint last_trigger_end = -1000;
+  bit fastest_of[longint];  // per strobe cycle, the trigger came at the fastest rate
+
+  int probe_itagl[MATRIX_CCOLS][$];
+  longint probe_cycle[MATRIX_CCOLS][$];
+  longint last_probe[COLUMN_GROUPS];
+  int read_column[COLUMN_GROUPS];
+  int read_itagl[COLUMN_GROUPS];
+  longint read_cycle[COLUMN_GROUPS];
+  int read_beats[COLUMN_GROUPS];
+  int last_qrow[COLUMN_GROUPS];
+  longint last_beat[COLUMN_GROUPS];
+  int aborted_itagl[MATRIX_CCOLS];
+
+  int held_cycles[LANE_PORTS];
+  bit previous_pd[LANE_PORTS];
+  sby_tb_format_t lane_format;
+
+  int events_seen = 0;
+  int streams_seen = 0;
+  int stream_start[$];
+  int readbacks_seen = 0;
+  int drops_seen = 0;
+
+  initial begin
+    foreach (last_probe[g]) last_probe[g] = -1000;
+    foreach (read_column[g]) read_column[g] = -1;
+    foreach (aborted_itagl[c]) aborted_itagl[c] = -1;
+    foreach (previous_pd[l]) previous_pd[l] = (l != 0);
+    lane_format  = RESET_FORMAT;
+    stream_start = '{0};
+  end
+
+  // HELPERS
+  function automatic symbol_e header_of(logic [7:0] symbol, output bit valid);
+    valid = 1'b1;
+    case (symbol)
+      SYMBOL_IDLE: return SYMBOL_IDLE;
+      SYMBOL_SYNC: return SYMBOL_SYNC;
+      SYMBOL_TRIGGER: return SYMBOL_TRIGGER;
+      SYMBOL_READ:   return SYMBOL_READ;
+      SYMBOL_WRITE:   return SYMBOL_WRITE;
+      SYMBOL_CLEAR:  return SYMBOL_CLEAR;
+      default:  valid = 1'b0;
+    endcase
+    return SYMBOL_DATA;
+  endfunction
+
+  function automatic clamp_e clamp_of(int address, int data);
+    case (address)
+      ADDR_FORMAT: if (data > 'h1F) return CLAMP_FORMAT_EXTRA_BITS;
+      ADDR_LANES: if (data > 2) return CLAMP_LANES_THREE;
+      ADDR_EVENTS_PER_STREAM: begin
+        if (data == 0) return CLAMP_EPS_LOW;
+        if (data > 'h1F) return CLAMP_EPS_UPPER_BITS;
+        if (data > MAX_EVENTS) return CLAMP_EPS_HIGH;
+      end
+      ADDR_COL_TIMEOUT: if (data < 4) return CLAMP_TIMEOUT_LOW;
+      ADDR_EOC_WATERMARK: if (data > EOC_BUFFER_SLOTS) return CLAMP_WATERMARK_HIGH;
+      ADDR_SERVICE_PERIOD: if (data == 0) return CLAMP_SERVICE_LOW;
+      ADDR_POWER: if (data > 1) return CLAMP_POWER_EXTRA_BITS;
+      default: ;
+    endcase
+    return CLAMP_NONE;
+  endfunction
+
+  function automatic int outstanding();
+    return sb.accepted.size() - sby_dec_num_events();
+  endfunction
+
+  // Commands whose last symbol is in this cycle
+  function automatic void command_done(symbol_e command);
+    int address;
+    int data;
+    case (command)
+      SYMBOL_TRIGGER: begin
+        trigger_due.push_back(now + 2);
+        fastest_of[now+2] = (now - last_trigger_end == FASTEST_TRIGGER_SPACING);
+        last_trigger_end  = now;
+      end
+      SYMBOL_READ: register_access.sample(1'b0, value & 'hFF);
+      SYMBOL_WRITE: begin
+        address = (value >> 16) & 'hFF;
+        data = value & 'hFFFF;
+        register_access.sample(1'b1, address);
+        if (clamp_of(address, data) != CLAMP_NONE) register_clamps.sample(clamp_of(address, data));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void command_error(command_error_e kind, logic [7:0] symbol);
+    command_errors.sample(kind, needed > 0 ? header : SYMBOL_IDLE);
+    needed = 0;
+    locked = (symbol == SYMBOL_SYNC);
+  endfunction
+
+  // COMMAND PORT
+  function automatic void monitor_command();
+    symbol_e symbol;
+    bit valid;
+    symbol = header_of(i_cmd, valid);
+    if (!i_rst_n) begin
+      locked = 1'b0;
+      needed = 0;
+    end else if (!locked) begin
+      command_symbols.sample(i_cmd == SYMBOL_SYNC ? SYMBOL_UNLOCKED_SYNC : SYMBOL_UNLOCKED_OTHER, 0);
+      locked = (i_cmd == SYMBOL_SYNC);
+    end else if (needed == 0) begin
+      if (valid) begin
+        command_symbols.sample(symbol, 0);
+        header = symbol;
+        value = 0;
+        needed = (symbol == SYMBOL_WRITE) ? 6 : (symbol inside {SYMBOL_TRIGGER, SYMBOL_READ}) ? 2 : 0;
+        if (symbol == SYMBOL_CLEAR) monitor_clear();
+      end else if (i_cmd[7:4] == 4'h4) begin
+        command_error(ERROR_DATA_HEADER, i_cmd);
+      end else begin
+        command_error(ERROR_INVALID_HEADER, i_cmd);
+      end
+    end else if (i_cmd[7:4] == 4'h4) begin
+      command_symbols.sample(SYMBOL_DATA, int'(i_cmd[3:0]));
+      value = (value << 4) | int'(i_cmd[3:0]);
+      needed--;
+      if (needed == 0) command_done(header);
+    end else if (i_cmd == SYMBOL_SYNC) begin
+      command_error(ERROR_CUT_BY_SYNC, i_cmd);
+    end else if (valid) begin
+      command_error(ERROR_CUT_BY_HEADER, i_cmd);
+    end else begin
+      command_error(ERROR_INVALID_IN_COMMAND, i_cmd);
+    end
+  endfunction
+
+  // Strobe two cycles after the last symbol, or a refusal
+  function automatic void monitor_trigger();
+    bit fastest;
+    while (trigger_due.size() > 0 && trigger_due[0] < now) void'(trigger_due.pop_front());
+    if (trigger_due.size() > 0 && trigger_due[0] == now) begin
+      void'(trigger_due.pop_front());
+      fastest = fastest_of.exists(now) ? fastest_of[now] : 1'b0;
+      triggers.sample(i_mat_trig, int'(i_mat_trig_itag), fastest);
+    end
+    if (fastest_of.exists(now)) fastest_of.delete(now);
+  endfunction
+
+  function automatic void monitor_clear();
+    bit busy = (now - last_busy) < BUSY_WINDOW;
+    clears.sample(outstanding() > 0, busy);
+  endfunction
+
+  // COLUMN BUS
+  function automatic void monitor_columns();
+    int group;
+    int itagl;
+    bit stat_in_group[COLUMN_GROUPS];
+    int beats_in_group[COLUMN_GROUPS];
+    answer_e answer;
+    beat_e beat;
+
+    foreach (stat_in_group[g]) begin
+      stat_in_group[g]  = 1'b0;
+      beats_in_group[g] = 0;
+    end
+
+    // Status answers, checked against the probes each column still owes
+    for (int c = 0; c < MATRIX_CCOLS; c++) begin
+      if (!i_col_stat_valid[c]) continue;
+      group = c / GROUP_CCOLS;
+      stat_in_group[group] = 1'b1;
+      if (probe_itagl[c].size() == 0) begin
+        answer = ANSWER_UNEXPECTED;
+      end else begin
+        itagl = probe_itagl[c].pop_front();
+        answer = (itagl != int'(i_col_stat_itag[c])) ? ANSWER_WRONG_ITAG :
+            (now - probe_cycle[c].pop_front() > NOMINAL_LATENCY) ? ANSWER_LATE : ANSWER_NOMINAL;
+        if (answer == ANSWER_WRONG_ITAG) void'(probe_cycle[c].pop_front());
+      end
+      column_answers.sample(answer, i_col_stat_hits[c]);
+    end
+
+    // Region beats, checked against the read of their group
+    for (int c = 0; c < MATRIX_CCOLS; c++) begin
+      if (!i_col_beat_valid[c]) continue;
+      group = c / GROUP_CCOLS;
+      beats_in_group[group]++;
+      itagl = int'(i_col_beat_itag[c]);
+      if (read_column[group] != c) begin
+        beat = (aborted_itagl[c] == itagl) ? BEAT_AFTER_ABORT : BEAT_OTHER_COLUMN;
+      end else if (itagl != read_itagl[group]) begin
+        beat = BEAT_WRONG_ITAG;
+      end else if (read_beats[group] > 0 && int'(i_col_beat_qrow[c]) <= last_qrow[group]) begin
+        beat = BEAT_QROW_NOT_ASCENDING;
+      end else begin
+        if (read_beats[group] == 0)
+          beat = (now - read_cycle[group] > NOMINAL_LATENCY) ? BEAT_FIRST_LATE : BEAT_FIRST_NOMINAL;
+        else beat = (now - last_beat[group] > 1) ? BEAT_AFTER_GAP : BEAT_NEXT;
+        read_beats[group]++;
+        last_qrow[group] = int'(i_col_beat_qrow[c]);
+        last_beat[group] = now;
+        if (i_col_beat_last[c]) read_column[group] = -1;
+      end
+      column_beats.sample(beat, int'(i_col_beat_qrow[c]), i_col_beat_last[c]);
+    end
+
+    for (int g = 0; g < COLUMN_GROUPS; g++) begin
+      if (stat_in_group[g] && beats_in_group[g] > 0) column_events.sample(0);
+      if (beats_in_group[g] > 1) column_events.sample(1);
+    end
+
+    // Requests of this cycle
+    for (int g = 0; g < COLUMN_GROUPS; g++) begin
+      if (!i_col_probe[g]) continue;
+      column_requests.sample(g, now - last_probe[g] <= NOMINAL_LATENCY, -1);
+      last_probe[g] = now;
+      for (int k = 0; k < GROUP_CCOLS; k++) begin
+        probe_itagl[g*GROUP_CCOLS+k].push_back(int'(i_col_probe_itag[g]));
+        probe_cycle[g*GROUP_CCOLS+k].push_back(now);
+      end
+    end
+    for (int c = 0; c < MATRIX_CCOLS; c++) begin
+      if (!i_col_read[c]) continue;
+      group = c / GROUP_CCOLS;
+      column_requests.sample(group, 1'b0, c);
+      read_column[group] = c;
+      read_itagl[group]  = int'(i_col_read_itag[group]);
+      read_cycle[group]  = now;
+      read_beats[group]  = 0;
+      aborted_itagl[c]   = -1;
+    end
+    for (int c = 0; c < MATRIX_CCOLS; c++) begin
+      if (!i_col_abort[c]) continue;
+      group = c / GROUP_CCOLS;
+      itagl = int'(i_col_abort_itag[group]);
+      if (i_rst_n && !i_mat_clear) column_events.sample(2);
+      aborted_itagl[c] = itagl;
+      if (read_column[group] == c && read_itagl[group] == itagl) read_column[group] = -1;
+      for (int i = probe_itagl[c].size() - 1; i >= 0; i--)
+      if (probe_itagl[c][i] == itagl) begin
+        probe_itagl[c].delete(i);
+        probe_cycle[c].delete(i);
+      end
+    end
+    if (i_mat_clear) begin
+      foreach (probe_itagl[c]) begin
+        probe_itagl[c].delete();
+        probe_cycle[c].delete();
+      end
+      foreach (read_column[g]) read_column[g] = -1;
+    end
+    if (i_col_probe != 0 || i_col_read != 0 || i_col_beat_valid != 0) last_busy = now;
+  endfunction
+
+  // LANES
+  function automatic void monitor_lanes();
+    block_e kind;
+    sby_tb_format_t marker;
+    for (int l = 0; l < LANE_PORTS; l++) begin
+      if (i_lane_pd[l] != previous_pd[l] && i_rst_n && l > 0) lane_power.sample(l, i_lane_pd[l]);
+      previous_pd[l] = i_lane_pd[l];
+      if (!i_lane_valid[l]) begin
+        held_cycles[l] = 0;
+        continue;
+      end
+      if (!i_lane_ctrl[l]) kind = i_lane_data[l][63] ? BLOCK_DATA_FIRST : BLOCK_DATA_LATER;
+      else if (i_lane_data[l][63:56] == 8'(BLOCK_READBACK)) kind = BLOCK_READBACK;
+      else if (i_lane_data[l][63:56] == 8'(BLOCK_FORMAT)) kind = BLOCK_MARKER;
+      else kind = BLOCK_IDLE;
+      if (kind != BLOCK_IDLE) last_busy = now;
+      if (!i_lane_ready[l]) begin
+        if (kind != BLOCK_IDLE) held_cycles[l]++;
+        if (held_cycles[l] == STALL_CYCLES) lane_stalls.sample(l);
+        continue;
+      end
+      held_cycles[l] = 0;
+      lane_blocks.sample(l, kind);
+      if (kind == BLOCK_READBACK)
+        counters.sample(int'(i_lane_data[l][55:48]), int'(i_lane_data[l][47:32]));
+      if (kind == BLOCK_READBACK && i_lane_data[l][55:48] == 8'(ADDR_IN_FLIGHT))
+        in_flight.sample(int'(i_lane_data[l][47:32]));
+      if (kind == BLOCK_MARKER && l == 0) begin
+        marker = i_lane_data[l][6:0];
+        format_changes.sample(lanes_of_code(lane_format.lane_code), lanes_of_code(marker.lane_code),
+                              outstanding() >= BACKLOG_MIN, marker.tree != lane_format.tree,
+                              marker.tot_en != lane_format.tot_en,
+                              marker.chipid_en != lane_format.chipid_en);
+        lane_format = marker;
+      end
+    end
+  endfunction
+
+  // DECODED STREAMS AND EVENTS
+  function automatic sby_tb_format_t format_of_stream(int stream);
+    if (stream < stream_start.size() && stream_start[stream] < sb.block_format.size())
+      return sb.block_format[stream_start[stream]];
+    return sb.dec_format;
+  endfunction
+
+  function automatic void sample_stream(int stream);
+    int num_events;
+    int num_blocks;
+    int payload_bits;
+    int width;
+    int smallest = MAX_EVENTS;
+    sby_tb_format_t fmt;
+    sby_dec_get_stream(stream, num_events, num_blocks, payload_bits);
+    fmt = format_of_stream(stream);
+    stream_start.push_back(stream_start[stream] + num_blocks);
+    foreach (sb.value_held[ADDR_EVENTS_PER_STREAM][i])
+      if (sb.value_held[ADDR_EVENTS_PER_STREAM][i] < smallest) smallest = sb.value_held[ADDR_EVENTS_PER_STREAM][i];
+    width = fmt.chipid_en ? 61 : 63;
+    streams.sample(num_events, num_events < smallest, int'(fmt.tree) + 2 * int'(fmt.tot_en),
+                   lanes_of_code(fmt.lane_code), num_blocks, fmt.chipid_en, int'(fmt.chip_id),
+                   payload_bits % width == 0);
+  endfunction
+
+  function automatic void sample_event(int index);
+    int tag;
+    int truncated;
+    int num_regions;
+    int stream;
+    int first;
+    int ccol;
+    int qrow;
+    int hitmap;
+    int previous_ccol;
+    int previous_qrow;
+    int extremes;
+    bit [63:0] tot;
+    sby_tb_format_t fmt;
+    sby_tb_trigger trig;
+    sby_dec_get_event(index, tag, truncated, num_regions, stream, first);
+    fmt = format_of_stream(stream);
+    events.sample(first != 0, num_regions, truncated != 0);
+
+    // Causes as predicted from the stimulus
+    if (truncated != 0 && index < sb.accepted.size()) begin
+      trig = sb.accepted[index];
+      if (trig.cause_overflow) truncation.sample(CAUSE_OVERFLOW, num_regions == 0);
+      if (trig.cause_late) truncation.sample(CAUSE_TIMEOUT, num_regions == 0);
+      if (trig.cause_column_error) truncation.sample(CAUSE_COLUMN_ERROR, num_regions == 0);
+      if (trig.cause_clear) truncation.sample(CAUSE_CLEAR, num_regions == 0);
+      if (!trig.external_cause()) truncation.sample(CAUSE_HIT_LIMIT, num_regions == 0);
+    end
+
+    previous_ccol = 0;
+    previous_qrow = -2;
+    for (int r = 0; r < num_regions; r++) begin
+      sby_dec_get_region(index, r, ccol, qrow, hitmap, tot);
+      extremes = 0;
+      if (fmt.tot_en)
+        for (int i = 0; i < 16; i++)
+        if (hitmap[i]) extremes |= (tot[4*i+:4] == 4'h0) ? 1 : (tot[4*i+:4] == 4'hF) ? 2 : 0;
+      regions.sample(fmt.tree, popcount16(hitmap), ccol, qrow,
+                     ccol == previous_ccol && qrow == previous_qrow + 1, extremes);
+      previous_ccol = ccol;
+      previous_qrow = qrow;
+    end
+  endfunction
+
+  // Completed streams first, so every event finds its stream's first block
+  function automatic void monitor_transactions();
+    int num_streams = sby_dec_num_streams();
+    int num_events = sby_dec_num_events();
+    if (num_events < events_seen || num_streams < streams_seen) begin
+      events_seen  = 0;
+      streams_seen = 0;
+      stream_start = '{0};
+    end
+    while (streams_seen < num_streams) sample_stream(streams_seen++);
+    while (events_seen < num_events) sample_event(events_seen++);
+
+    if (reasm.readback_gap.size() < readbacks_seen) readbacks_seen = 0;
+    for (; readbacks_seen < reasm.readback_gap.size(); readbacks_seen++) begin
+      if (reasm.readback_gap[readbacks_seen] == 0) readback.sample(0);
+      if (outstanding() >= BACKLOG_MIN) readback.sample(1);
+    end
+    if (sb.dropped_reads < drops_seen) drops_seen = 0;
+    if (sb.dropped_reads > drops_seen) readback.sample(2);
+    drops_seen = sb.dropped_reads;
+  endfunction
+
+  // RESET
+  function automatic void monitor_reset();
+    if (!i_rst_n && previous_rst_n)
+      resets.sample(outstanding() > 0, (now - last_busy) < BUSY_WINDOW);
+    if (!i_rst_n) begin
+      trigger_due.delete();
+      fastest_of.delete();
+      lane_format = RESET_FORMAT;
+      foreach (held_cycles[l]) held_cycles[l] = 0;
+    end
+    previous_rst_n = i_rst_n;
+  endfunction
+
+  always @(posedge i_clk) begin
+    monitor_columns();
+    monitor_lanes();
+    monitor_trigger();
+    monitor_command();
+    monitor_reset();
+    monitor_transactions();
+    now++;
+  end
+
+  // The last stream is decoded when the test ends, after the last clock edge
+  final monitor_transactions();
+
+  // CYCLE-LEVEL COVER PROPERTIES
+  logic [COLUMN_GROUPS-1:0] group_answer;
+  logic [COLUMN_GROUPS-1:0] group_beat;
+  always_comb begin
+    for (int g = 0; g < COLUMN_GROUPS; g++) begin
+      group_answer[g] = |i_col_stat_valid[g*GROUP_CCOLS+:GROUP_CCOLS];
+      group_beat[g]   = |i_col_beat_valid[g*GROUP_CCOLS+:GROUP_CCOLS];
+    end
+  end
+
+  sync_first_after_reset :
+  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_cmd == SYMBOL_SYNC));
+
+  command_second_after_reset :
+  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_cmd == SYMBOL_SYNC) ##1
+      (i_cmd == SYMBOL_READ || i_cmd == SYMBOL_TRIGGER || i_cmd == SYMBOL_WRITE));
+
+  command_straddles_reset :
+  cover property (@(posedge i_clk) (!i_rst_n && i_cmd != SYMBOL_IDLE) ##1
+      (i_rst_n && i_cmd[7:4] == 4'h4));
+
+  block_first_after_reset :
+  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_lane_valid[0] && i_lane_ready[0]));
+
+  strobe_with_clear :
+  cover property (@(posedge i_clk) i_rst_n && i_mat_trig && i_mat_clear);
+
+  answer_and_beat_in_group :
+  cover property (@(posedge i_clk) i_rst_n && (group_answer & group_beat) != 0);
+endmodule
