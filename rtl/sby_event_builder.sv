@@ -26,15 +26,16 @@ module sby_event_builder
     output logic                                      o_clk_req
 );
 
-  localparam int unsigned QUEUE_DEPTH = 6;  // entries held per group
-  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
-
   // QUEUE TO SELECT
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] queue_valid;
   sby_entry_t [NUM_GROUPS-1:0][EOC_VIEW-1:0] queue_ent;
-  logic [NUM_GROUPS-1:0][POP_W-1:0] queue_pop;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] queue_at_head;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] queue_at_next;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] queue_pop;
   logic [NUM_GROUPS-1:0] queue_empty;
   logic [NUM_GROUPS-1:0] queue_clk_req;
+  itagl_t head;
+  logic [1:0] head_step;
 
   // SELECT TO LIMIT
   logic sel_valid;
@@ -68,88 +69,27 @@ module sby_event_builder
   logic mark_clk_req;
 
   // ENTRY QUEUES
-  // Each group's entries pass through a short queue, so the buffer pop only
-  // depends on the queue's own count and the view's valid prefix, and the
-  // select works on registered entries. With six entries a group refills
-  // while the select drains it, so one long segment still gives about three
-  // regions per cycle.
+  // With six entries a group refills while the select drains it, so one
+  // long segment still gives about three regions per cycle.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_queue
-    logic [QUEUE_CNT_W-1:0] count_r;
-    logic [QUEUE_CNT_W-1:0] count_nxt;
-    sby_entry_t [QUEUE_DEPTH-1:0] ent_r;
-    sby_entry_t [QUEUE_DEPTH-1:0] ent_nxt;
-    logic [QUEUE_CNT_W-1:0] room;
-    logic [QUEUE_CNT_W-1:0] kept;
-    logic [POP_W-1:0] shown;
-
-    assign room = QUEUE_CNT_W'(QUEUE_DEPTH) - count_r;
-    assign kept = count_r - QUEUE_CNT_W'(queue_pop[g]);
-
-    always_comb begin
-      shown = '0;
-      for (int j = 0; j < EOC_VIEW; j++) begin
-        shown = shown + POP_W'(i_ent_valid[g][j]);
-      end
-      if (i_clear) begin
-        o_pop[g] = '0;
-      end else if (QUEUE_CNT_W'(shown) > room) begin
-        o_pop[g] = POP_W'(room);
-      end else begin
-        o_pop[g] = shown;
-      end
-    end
-
-    // The next queue is formed for every pop count first, so the select's
-    // pop, which arrives last, only drives the final mux.
-    sby_entry_t [EOC_VIEW:0][QUEUE_DEPTH-1:0] shifted;
-
-    always_comb begin
-      for (int p = 0; p <= EOC_VIEW; p++) begin
-        for (int k = 0; k < QUEUE_DEPTH; k++) begin
-          shifted[p][k] = ent_r[k];
-          if (k + p < int'(count_r)) begin
-            shifted[p][k] = ent_r[(k+p)%QUEUE_DEPTH];
-          end else begin
-            for (int j = 0; j < EOC_VIEW; j++) begin
-              if ((k + p == int'(count_r) + j) && (j < int'(o_pop[g]))) begin
-                shifted[p][k] = i_ent[g][j];
-              end
-            end
-          end
-        end
-      end
-
-      ent_nxt = shifted[0];
-      for (int p = 1; p <= EOC_VIEW; p++) begin
-        if (queue_pop[g] == POP_W'(p)) begin
-          ent_nxt = shifted[p];
-        end
-      end
-      count_nxt = i_clear ? '0 : kept + QUEUE_CNT_W'(o_pop[g]);
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        count_r <= '0;
-      end else begin
-        count_r <= count_nxt;
-      end
-    end
-
-    // Entries are qualified by the count, so they need no reset
-    always_ff @(posedge i_clk) begin
-      ent_r <= ent_nxt;
-    end
-
-    always_comb begin
-      for (int j = 0; j < EOC_VIEW; j++) begin
-        queue_valid[g][j] = QUEUE_CNT_W'(j) < count_r;
-        queue_ent[g][j]   = ent_r[j];
-      end
-    end
-
-    assign queue_empty[g]   = (count_r == '0) && i_eoc_empty[g];
-    assign queue_clk_req[g] = i_clear || (o_pop[g] != '0) || (queue_pop[g] != '0);
+    sby_event_queue u_queue (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_clear     (i_clear),
+        .i_head      (head),
+        .i_head_step (head_step),
+        .i_view_valid(i_ent_valid[g]),
+        .i_view      (i_ent[g]),
+        .o_view_pop  (o_pop[g]),
+        .i_eoc_empty (i_eoc_empty[g]),
+        .o_valid     (queue_valid[g]),
+        .o_ent       (queue_ent[g]),
+        .o_at_head   (queue_at_head[g]),
+        .o_at_next   (queue_at_next[g]),
+        .i_pop       (queue_pop[g]),
+        .o_empty     (queue_empty[g]),
+        .o_clk_req   (queue_clk_req[g])
+    );
   end
 
   sby_event_select u_select (
@@ -160,9 +100,13 @@ module sby_event_builder
       .i_cfg           (i_cfg),
       .i_ent_valid     (queue_valid),
       .i_ent           (queue_ent),
+      .i_at_head       (queue_at_head),
+      .i_at_next       (queue_at_next),
       .o_pop           (queue_pop),
       .i_commit_ptr    (i_commit_ptr),
       .i_eoc_empty     (queue_empty),
+      .o_head          (head),
+      .o_head_step     (head_step),
       .i_rw_head       (rw_head),
       .i_rw_started    (rw_started),
       .i_rw_stream_open(rw_stream_open),
@@ -268,24 +212,6 @@ module sby_event_builder
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (o_valid && o_beat.slot[k].has_region && o_beat.slot[k].ev_end) |->
         o_beat.slot[k].islast);
-  end
-
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_queue_check
-    a_queue_pop_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        QUEUE_CNT_W'(queue_pop[g]) <= g_queue[g].count_r);
-
-    a_queue_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_queue[g].count_r <= QUEUE_CNT_W'(QUEUE_DEPTH));
-
-    a_queue_pop_shown :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop[g] <= g_queue[g].shown);
-
-    a_queue_clock_rule :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !queue_clk_req[g] |->
-        ((g_queue[g].count_nxt == g_queue[g].count_r) && (g_queue[g].ent_nxt == g_queue[g].ent_r)));
   end
 
   a_beat_not_empty :

@@ -13,9 +13,13 @@ module sby_event_select
     // END-OF-COLUMN VIEW
     input  logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_ent_valid,
     input  sby_entry_t [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_ent,
-    output logic       [ NUM_GROUPS-1:0][   POP_W-1:0] o_pop,
+    input  logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_at_head,
+    input  logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_at_next,
+    output logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] o_pop,
     input  itagl_t     [ NUM_GROUPS-1:0]               i_commit_ptr,
     input  logic       [ NUM_GROUPS-1:0]               i_eoc_empty,
+    output itagl_t                                     o_head,
+    output logic       [            1:0]               o_head_step,
     // REWIND POINT AFTER A CLEAR
     input  itagl_t                                     i_rw_head,
     input  logic                                       i_rw_started,
@@ -37,6 +41,7 @@ module sby_event_select
 
   localparam int unsigned WAYS = 2;  // head event and the event after it
   localparam int unsigned SLOT_CNT_W = 3;
+  localparam int unsigned FILL_W = BEAT_SLOTS + 1;  // unary slot count
   localparam int unsigned COUNT_W = EPS_W + 1;
 
   // ADMISSION STATE
@@ -131,8 +136,8 @@ module sby_event_select
   logic [WAYS-1:0][NUM_GROUPS-1:0][EOC_VIEW-1:0] take_region;
   logic [WAYS-1:0][NUM_GROUPS-1:0][EOC_VIEW-1:0][1:0] position;
   logic [WAYS-1:0][SLOT_CNT_W-1:0] regions;
-  logic [SLOT_CNT_W-1:0] head_total;
-  logic [SLOT_CNT_W-1:0] next_total;
+  logic [FILL_W-1:0] head_total;
+  logic [FILL_W-1:0] next_total;
   logic [WAYS-1:0] flags;
   logic [WAYS-1:0][GROUP_W-1:0] stop;
   logic [WAYS-1:0] complete;
@@ -152,12 +157,12 @@ module sby_event_select
   assign walk_en[0] = in_flight[0] && !cleared[0];
 
   sby_event_walk u_walk_head (
-      .i_itag        (way_itag[0]),
       .i_enable      (walk_en[0]),
       .i_first_group (group_r),
       .i_usable      ({NUM_GROUPS{1'b1}}),
-      .i_base        (3'd0),
+      .i_base        ('0),
       .i_ent_valid   (i_ent_valid),
+      .i_owned       (i_at_head),
       .i_ent         (i_ent),
       .i_ended_before(ended_before),
       .i_passed      (passed[0]),
@@ -180,8 +185,7 @@ module sby_event_select
   // without waiting for the head walk's picks.
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      head_front[g] = i_ent_valid[g][0] && (i_ent[g][0].itag == way_itag[0]) &&
-          (GROUP_W'(g) >= group_r);
+      head_front[g] = i_ent_valid[g][0] && i_at_head[g][0] && (GROUP_W'(g) >= group_r);
     end
   end
 
@@ -224,20 +228,20 @@ module sby_event_select
   // NEXT EVENT WALK
   // The next walk only runs when the head walk is done, so its base is
   // taken from the head walk's total rather than from its picks.
-  logic [SLOT_CNT_W-1:0] next_base;
+  logic [FILL_W-1:0] next_base;
 
-  assign next_base = (cleared[0] || (head_total == '0)) ? SLOT_CNT_W'(1) : head_total;
-  assign walk_f = done[0] && !last_e && in_flight[1] && (next_base < SLOT_CNT_W'(BEAT_SLOTS)) &&
+  assign next_base = (cleared[0] || !head_total[0]) ? FILL_W'(1) : head_total;
+  assign walk_f = done[0] && !last_e && in_flight[1] && !next_base[BEAT_SLOTS-1] &&
       (!cleared[0] || cleared[1]);
   assign walk_en[1] = walk_f && !cleared[1];
 
   sby_event_walk u_walk_next (
-      .i_itag        (way_itag[1]),
       .i_enable      (walk_en[1]),
       .i_first_group ('0),
       .i_usable      (~head_front),
       .i_base        (next_base),
       .i_ent_valid   (i_ent_valid),
+      .i_owned       (i_at_next),
       .i_ent         (i_ent),
       .i_ended_before(ended_before),
       .i_passed      (passed[1]),
@@ -328,16 +332,25 @@ module sby_event_select
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      o_pop[g] = '0;
-      if (fire) begin
-        for (int j = 0; j < EOC_VIEW; j++) begin
-          o_pop[g] = o_pop[g] + POP_W'(take[0][g][j] || take[1][g][j]);
-        end
+      for (int j = 0; j < EOC_VIEW; j++) begin
+        o_pop[g][j] = fire && (take[0][g][j] || take[1][g][j]);
       end
     end
   end
 
-  assign eps_nxt   = beat_eps;
+  // HEAD STEP
+  // The queues keep each entry's head and next flags, and move them by this
+  // step when the head advances.
+  always_comb begin
+    o_head_step = 2'd0;
+    if (fire && done[0]) begin
+      o_head_step = (walk_f && done[1]) ? 2'd2 : 2'd1;
+    end
+  end
+
+  assign o_head = head_r;
+
+  assign eps_nxt = beat_eps;
   assign limit_nxt = beat_limit;
 
   // NEXT STATE
@@ -480,29 +493,29 @@ module sby_event_select
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] popped;
+  logic [SLOT_CNT_W-1:0] next_total_count;
+  logic [SLOT_CNT_W-1:0] next_base_count;
 
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      for (int j = 0; j < EOC_VIEW; j++) begin
-        popped[g][j] = fire && (take[0][g][j] || take[1][g][j]);
-      end
-    end
-  end
+  assign next_total_count = SLOT_CNT_W'($countones(next_total));
+  assign next_base_count  = SLOT_CNT_W'($countones(next_base));
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_check
     for (genvar j = 1; j < EOC_VIEW; j++) begin : g_entry
       a_view_prefix :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           i_ent_valid[g][j] |-> i_ent_valid[g][j-1]);
+      a_head_prefix :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (i_ent_valid[g][j] && i_at_head[g][j]) |-> i_at_head[g][j-1]);
+      a_next_prefix :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (i_ent_valid[g][j] && i_at_next[g][j] && !head_front[g]) |-> i_at_next[g][j-1]);
       a_pop_prefix :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) popped[g][j] |-> popped[g][j-1]);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop[g][j] |-> o_pop[g][j-1]);
     end
 
     a_pop_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop[g] <= POP_W'($countones(
-        i_ent_valid[g]
-    )));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pop[g] & ~i_ent_valid[g]) == '0);
 
     a_head_not_stale :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -513,7 +526,7 @@ module sby_event_select
     for (genvar j = 0; j < EOC_VIEW; j++) begin : g_admitted
       a_region_admitted :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (popped[g][j] && !i_ent[g][j].flag_only) |->
+          (o_pop[g][j] && !i_ent[g][j].flag_only) |->
           ((i_ent[g][j].itag == head_r) && (started_r || emit)) ||
           ((i_ent[g][j].itag == way_itag[1]) && walk_f && (slots[1] != '0)));
     end
@@ -542,10 +555,19 @@ module sby_event_select
 
   a_next_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      complete[1] |-> (next_total == regions[1]));
+      complete[1] |-> (next_total_count == regions[1]));
 
   a_next_base :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_f |-> (next_base == slots[0]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_f |-> (next_base_count == slots[0]));
+
+  a_unary_totals :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((head_total & (head_total + FILL_W'(1))) == '0) &&
+      ((next_total & (next_total + FILL_W'(1))) == '0));
+
+  a_head_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_clear |-> (head_nxt == (head_r + itagl_t'(o_head_step))));
 
   a_alloc_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

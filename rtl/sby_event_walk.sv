@@ -2,12 +2,12 @@
 module sby_event_walk
   import sby_pkg::*;
 (
-    input  itagl_t                                         i_itag,
     input  logic                                           i_enable,
     input  logic       [   GROUP_W-1:0]                    i_first_group,
     input  logic       [NUM_GROUPS-1:0]                    i_usable,
-    input  logic       [           2:0]                    i_base,
+    input  logic       [  BEAT_SLOTS:0]                    i_base,
     input  logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0]      i_ent_valid,
+    input  logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0]      i_owned,
     input  sby_entry_t [NUM_GROUPS-1:0][EOC_VIEW-1:0]      i_ent,
     input  logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0]      i_ended_before,
     input  logic       [NUM_GROUPS-1:0]                    i_passed,
@@ -16,30 +16,36 @@ module sby_event_walk
     output logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0]      o_take_region,
     output logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0][1:0] o_position,
     output logic       [           2:0]                    o_regions,
-    output logic       [           2:0]                    o_total,
+    output logic       [  BEAT_SLOTS:0]                    o_total,
     output logic                                           o_flags,
     output logic       [   GROUP_W-1:0]                    o_stop,
     output logic                                           o_complete
 );
 
-  localparam int unsigned SUM_W = 4;  // base plus regions, compared with the beat size
-  localparam int unsigned CNT_W = 3;  // regions, saturated at BEAT_SLOTS + 1
-  localparam logic [CNT_W-1:0] CNT_SAT = CNT_W'(BEAT_SLOTS + 1);
+  // Region counts are unary (bit i set when the count exceeds i) and
+  // saturate at BEAT_SLOTS + 1, so a sum is an AND-OR and a bound test is
+  // one bit.
+  localparam int unsigned FILL_W = BEAT_SLOTS + 1;
+  localparam int unsigned FILL_CNT_W = $clog2(FILL_W + 1);
   localparam int unsigned SLOT_IDX_W = 2;
   localparam int unsigned LEVELS = $clog2(NUM_GROUPS);
 
-  function automatic logic [CNT_W-1:0] sat_add(input logic [CNT_W-1:0] a,
-                                               input logic [CNT_W-1:0] b);
-    logic [CNT_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    sat_add = (sum > {1'b0, CNT_SAT}) ? CNT_SAT : sum[CNT_W-1:0];
+  function automatic logic [FILL_W-1:0] unary_add(input logic [FILL_W-1:0] a,
+                                                  input logic [FILL_W-1:0] b);
+    logic [FILL_W-1:0] sum;
+    for (int i = 0; i < FILL_W; i++) begin
+      sum[i] = a[i] || b[i];
+      for (int m = 0; m < i; m++) begin
+        sum[i] = sum[i] || (a[m] && b[i-1-m]);
+      end
+    end
+    return sum;
   endfunction
 
   // SEGMENT DECISION
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] mine;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] is_region;
-  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0][CNT_W-1:0] regions_before;
-  logic [NUM_GROUPS-1:0][CNT_W-1:0] seg_regions;
+  logic [NUM_GROUPS-1:0][FILL_W-1:0] seg_regions;
   logic [NUM_GROUPS-1:0] shown;
   logic [NUM_GROUPS-1:0] seg_empty;
   logic [NUM_GROUPS-1:0] seg_done;
@@ -48,15 +54,16 @@ module sby_event_walk
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      seg_regions[g] = '0;
       seg_done[g] = 1'b0;
       for (int j = 0; j < EOC_VIEW; j++) begin
-        mine[g][j] = i_ent_valid[g][j] && (i_ent[g][j].itag == i_itag) && !i_ended_before[g][j];
+        mine[g][j] = i_ent_valid[g][j] && i_owned[g][j] && !i_ended_before[g][j];
         is_region[g][j] = mine[g][j] && !i_ent[g][j].flag_only;
-        regions_before[g][j] = seg_regions[g];
-        seg_regions[g] = seg_regions[g] + CNT_W'(is_region[g][j]);
         seg_done[g] = seg_done[g] | (mine[g][j] && i_ent[g][j].seg_end);
       end
+
+      // The event's entries open the view and only its last can be flag-only,
+      // so the region flags already are the unary count.
+      seg_regions[g] = FILL_W'(is_region[g]);
       shown[g] = mine[g][0];
       seg_empty[g] = !shown[g] && i_passed[g] && (i_eoc_empty[g] || i_ent_valid[g][0]);
       skip[g] = GROUP_W'(g) < i_first_group;
@@ -69,8 +76,11 @@ module sby_event_walk
   // of the group count. A group fits while the regions before it plus its
   // own leave the sum within the beat, and since the sums only grow, a group
   // is reached when every earlier group is decided and its own prefix fits.
-  logic [LEVELS:0][NUM_GROUPS-1:0][CNT_W-1:0] prefix;
-  logic [NUM_GROUPS:0][CNT_W-1:0] earlier;
+  // The base is added after the prefix, because the next walk's base comes
+  // from the head walk's total.
+  logic [LEVELS:0][NUM_GROUPS-1:0][FILL_W-1:0] prefix;
+  logic [NUM_GROUPS:0][FILL_W-1:0] earlier;
+  logic [NUM_GROUPS:0][FILL_W-1:0] fill;  // base plus earlier groups
   logic [NUM_GROUPS:0] all_decided;
   logic [NUM_GROUPS:0] reach;
 
@@ -78,7 +88,7 @@ module sby_event_walk
     assign prefix[0][g] = (skip[g] || !i_usable[g]) ? '0 : seg_regions[g];
     for (genvar l = 0; l < LEVELS; l++) begin : g_level
       if (g >= (1 << l)) begin : g_add
-        assign prefix[l+1][g] = sat_add(prefix[l][g], prefix[l][g-(1<<l)]);
+        assign prefix[l+1][g] = unary_add(prefix[l][g], prefix[l][g-(1<<l)]);
       end else begin : g_pass
         assign prefix[l+1][g] = prefix[l][g];
       end
@@ -91,24 +101,28 @@ module sby_event_walk
   assign all_decided[0] = 1'b1;
 
   for (genvar g = 0; g <= NUM_GROUPS; g++) begin : g_reach
-    assign reach[g] = i_enable && all_decided[g] &&
-        ((SUM_W'(i_base) + SUM_W'(earlier[g])) <= SUM_W'(BEAT_SLOTS));
+    assign fill[g]  = unary_add(i_base, earlier[g]);
+    assign reach[g] = i_enable && all_decided[g] && !fill[g][BEAT_SLOTS];
   end
 
   // PICK
-  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0][SUM_W-1:0] slot_sum;
+  // Entry j of an event's segment has j regions before it in the group, so
+  // a region fits while the fill is at most BEAT_SLOTS - 1 - j and the
+  // flag-only entry while it is at most BEAT_SLOTS - j.
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] fits;
+  logic [NUM_GROUPS-1:0][FILL_CNT_W-1:0] fill_count;
   logic [BEAT_SLOTS-1:0] occupied;
 
   always_comb begin
     o_flags  = 1'b0;
     occupied = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
+      fill_count[g] = FILL_CNT_W'($countones(fill[g]));
       for (int j = 0; j < EOC_VIEW; j++) begin
-        slot_sum[g][j] = SUM_W'(i_base) + SUM_W'(earlier[g]) + SUM_W'(regions_before[g][j]);
-        o_take[g][j] = reach[g] && !skip[g] && i_usable[g] && mine[g][j] &&
-            ((slot_sum[g][j] + SUM_W'(is_region[g][j])) <= SUM_W'(BEAT_SLOTS));
+        fits[g][j] = is_region[g][j] ? !fill[g][BEAT_SLOTS-1-j] : !fill[g][BEAT_SLOTS-j];
+        o_take[g][j] = reach[g] && !skip[g] && i_usable[g] && mine[g][j] && fits[g][j];
         o_take_region[g][j] = o_take[g][j] && is_region[g][j];
-        o_position[g][j] = slot_sum[g][j][SLOT_IDX_W-1:0];
+        o_position[g][j] = SLOT_IDX_W'(fill_count[g] + FILL_CNT_W'(j));
         o_flags = o_flags | (o_take[g][j] && i_ent[g][j].flag_only);
         for (int k = 0; k < BEAT_SLOTS; k++) begin
           occupied[k] = occupied[k] | (o_take_region[g][j] && (o_position[g][j] == 2'(k)));

@@ -18,7 +18,7 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
     1406,  // EOC 5
     1406,  // EOC 6
     1406,  // EOC 7
-    7713,  // BUILDER
+    7809,  // BUILDER
     3520,  // ENCODE
     4033,  // ASSEMBLER
     232,  // SPLITTER
@@ -34,4 +34,4 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 36;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 31171;
+localparam int unsigned SBY_TOTAL_FLOPS = 31267;
