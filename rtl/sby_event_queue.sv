@@ -207,11 +207,19 @@ module sby_event_queue
   a_flags_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &flags_checked);
 
+  // Flags of empty entries follow the head, which a reset moves without a
+  // step, so only held entries are checked
+  logic [QUEUE_DEPTH-1:0] held;
+
+  always_comb begin
+    for (int k = 0; k < QUEUE_DEPTH; k++) held[k] = QUEUE_CNT_W'(k) < count_r;
+  end
+
   a_clock_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_clk_req |->
       ((count_nxt == count_r) && (ent_nxt == ent_r) &&
-       (at_head_nxt == at_head_r) && (at_next_nxt == at_next_r)));
+       (((at_head_nxt ^ at_head_r) & held) == '0) && (((at_next_nxt ^ at_next_r) & held) == '0)));
 `endif
 
 endmodule
