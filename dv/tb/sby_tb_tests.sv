@@ -1432,6 +1432,12 @@ module sby_tb_tests (
   // One copy of a protected register is flipped from the testbench for one
   // edge. The vote must hide it, the copy must be rewritten from the vote, and
   // SEU_CORRECTED must count it. Events keep flowing and are checked as usual.
+`ifdef SBY_NETLIST
+  `include "sby_gls_upsets.svh"
+`else
+  `define SBY_FORMAT_COPY1 tb_top.u_dut.u_regs.u_format.u_copy1.value_r
+  `define SBY_ALLOC_COPY0 tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy0.value_r
+  `define SBY_ALLOC_COPY2 tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.value_r
   // A force takes a static value only
   logic [4:0] upset_format_value;
   logic [6:0] upset_alloc_value;
@@ -1442,9 +1448,9 @@ module sby_tb_tests (
     @(posedge i_clk);
     #1;
     upset_format_value = wrong;
-    force tb_top.u_dut.u_regs.u_format.u_copy1.value_r = upset_format_value;
+    force `SBY_FORMAT_COPY1 = upset_format_value;
     #1;
-    release tb_top.u_dut.u_regs.u_format.u_copy1.value_r;
+    release `SBY_FORMAT_COPY1;
   endtask
 
   task automatic upset_alloc_copy(logic [6:0] wrong);
@@ -1453,10 +1459,11 @@ module sby_tb_tests (
     @(posedge i_clk);
     #1;
     upset_alloc_value = wrong;
-    force tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.value_r = upset_alloc_value;
+    force `SBY_ALLOC_COPY2 = upset_alloc_value;
     #1;
-    release tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.value_r;
+    release `SBY_ALLOC_COPY2;
   endtask
+`endif
 
   task automatic test_upsets();
     int seu;
@@ -1465,7 +1472,7 @@ module sby_tb_tests (
     upset_format_copy(5'h1c);
     wait_cycles(4);
     reg_expect('h00, 'h0003, "FORMAT after an upset of one copy");
-    if (tb_top.u_dut.u_regs.u_format.u_copy1.value_r !== 5'h03)
+    if (`SBY_FORMAT_COPY1 !== 5'h03)
       tb_fail("the upset FORMAT copy was not rewritten from the vote");
     reg_expect(ADDR_SEU_CORRECTED, 1, "SEU_CORRECTED after one configuration upset");
 
@@ -1474,8 +1481,7 @@ module sby_tb_tests (
     wait_quiet(400);
     upset_alloc_copy(7'h55);
     wait_cycles(4);
-    if (tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.value_r !==
-        tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy0.value_r)
+    if (`SBY_ALLOC_COPY2 !== `SBY_ALLOC_COPY0)
       tb_fail("the upset allocation-pointer copy was not rewritten from the vote");
     reg_read(ADDR_SEU_CORRECTED, seu);
     if (seu != 2) tb_fail($sformatf("SEU_CORRECTED reads %0d after two upsets, expected 2", seu));

@@ -174,7 +174,11 @@ module tb_top;
   always @(posedge smp) begin
     if (cycle >= power_from && cycle < power_to) begin
       power_cycles++;
+`ifdef SBY_NETLIST
+      for (int b = 0; b < NUM_BRANCHES; b++) if (u_gls_probe.branch_en[b]) branch_on_cycles[b]++;
+`else
       for (int b = 0; b < NUM_BRANCHES; b++) if (u_dut.u_power_ctrl.o_en[b]) branch_on_cycles[b]++;
+`endif
     end
   end
 

@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# OpenSTA power of the synthesized netlist at the typical corner, from netlist-simulation VCDs.
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+export TMPDIR=/tmp
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
+: "${PDK_ROOT:?PDK_ROOT must point to the PDK}"
+
+out=build/power
+netlist=build/syn/results/ihp-sg13g2/sby_top/base/1_2_yosys.v
+stdcell_lib=${FLOW_HOME}/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+sram_lib=${PDK_ROOT}/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_256x64_c2_bm_bist_typ_1p20V_25C.lib
+window=4000
+cases=("power_low_occ 1e-6" "power_high_occ 1e-3")
+
+fail() {
+  echo "power: FAIL, $*"
+  exit 1
+}
+
+command -v sta >/dev/null || fail "sta is not on PATH"
+for file in "${netlist}" "${stdcell_lib}" "${sram_lib}"; do
+  [[ -f "${file}" ]] || fail "${file} is missing (the netlist comes from make synth)"
+done
+./syn/netlist_sim.sh --build-only || fail "no netlist testbench"
+mkdir -p "${out}"
+
+for entry in "${cases[@]}"; do
+  read -r name occupancy <<<"${entry}"
+  log=${out}/${name}.log
+  vcd=${out}/${name}.vcd
+
+  # SIMULATION WITH A VCD OF THE WINDOW
+  # Verilator ignores $dumpoff, so the dump runs on to the end of the test
+  # and is cut at the last time stamp of the window.
+  nice -n 10 build/gls/top/Vtb_top +TEST="${name}" +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 \
+    +VCD="${vcd}.full" +VCD_CYCLES="${window}" >"${log}" 2>&1 || true
+  grep -q "^TEST ${name} PASS" "${log}" || fail "test ${name} on the netlist, see ${log}"
+  end_ps=$(awk '/^GLS VCD window/ {print $NF}' "${log}")
+  [[ -n "${end_ps}" ]] || fail "no VCD window line in ${log}"
+  grep -q '^\$timescale 1ps \$end' "${vcd}.full" || fail "${vcd}.full is not in picoseconds"
+  awk -v end="${end_ps}" '/^#/ { if (substr($0, 2) + 0 > end) exit } { print }' "${vcd}.full" >"${vcd}"
+  rm -f "${vcd}.full"
+
+  # POWER
+  SBY_LIBS="${stdcell_lib} ${sram_lib}" SBY_NETLIST="${netlist}" SBY_SDC=syn/constraint.sdc \
+    SBY_VCD="${vcd}" SBY_POWER="${out}/${name}.txt" \
+    nice -n 10 sta -no_init -exit syn/power.tcl >"${out}/${name}.sta.log" 2>&1 ||
+    fail "OpenSTA stopped, see ${out}/${name}.sta.log"
+  grep -q "^Annotated [1-9][0-9]* pin activities" "${out}/${name}.sta.log" ||
+    fail "OpenSTA annotated no pin from ${vcd}, see ${out}/${name}.sta.log"
+  for group in Sequential Combinational Clock Macro Total; do
+    grep -q "^${group} " "${out}/${name}.txt" || fail "no ${group} line in ${out}/${name}.txt"
+  done
+  echo "power: ${name}, occupancy ${occupancy}, ${window} cycles from the start of the test's window"
+  grep -E "^(vcd|unannotated) " "${out}/${name}.txt"
+  grep -E "^(Group|Sequential|Combinational|Clock|Macro|Total) " "${out}/${name}.txt"
+done
+echo "power: done, reports in ${out}"
