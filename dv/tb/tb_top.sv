@@ -3,7 +3,7 @@ module tb_top;
   import sby_pkg::*;
   import sby_tb_pkg::*;
 
-  logic clk;
+  bit clk;  // two-state, so time zero has no false edge
   logic smp;  // sampling strobe, just before each rising edge
   logic rst_n;
   logic [7:0] cmd;
