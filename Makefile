@@ -11,7 +11,7 @@ SIM_FLAGS := --binary --assert --timing -j 0 -Wno-fatal --x-assign unique --x-in
 	-CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler
 
-.PHONY: all lint elab test test-model builds build-top test-list mutants formal synth netlist-sim power flop-counts flop-check unit-timing coverage clean
+.PHONY: all lint elab test test-model builds build-top test-list mutants formal synth netlist-sim power pnr flop-counts flop-check unit-timing coverage clean
 
 all: lint elab test
 
@@ -103,6 +103,10 @@ flop-check:
 
 unit-timing:
 	./syn/unit_timing.sh
+
+# LAYOUT, UNIT BY UNIT (outside the per-landing CI)
+pnr:
+	./syn/pnr.sh
 
 # COVERAGE
 coverage:

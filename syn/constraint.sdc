@@ -1,5 +1,3 @@
-current_design sby_top
-
 set clk_period 12.5
 set io_max_delay 3.0
 set input_min_delay 0.5

@@ -1,0 +1,24 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+# UNIT
+SBY_UNIT ?= cmd_decoder
+export DESIGN_NAME = sby_$(SBY_UNIT)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# FLOORPLAN
+# The core side is set by syn/pnr.sh from the synthesized area and the port count.
+# The die edge is 20 um outside the core to hold the power ring.
+SBY_CORE_MARGIN = 20
+ifneq ($(SBY_CORE_SIDE),)
+SBY_CORE_END := $(shell echo $$(( $(SBY_CORE_MARGIN) + $(SBY_CORE_SIDE) )))
+SBY_DIE_END := $(shell echo $$(( 2 * $(SBY_CORE_MARGIN) + $(SBY_CORE_SIDE) )))
+export DIE_AREA = 0 0 $(SBY_DIE_END) $(SBY_DIE_END)
+export CORE_AREA = $(SBY_CORE_MARGIN) $(SBY_CORE_MARGIN) $(SBY_CORE_END) $(SBY_CORE_END)
+endif
+
+# PLACEMENT AND TIMING REPAIR
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
+
+# POWER GRID
+export PDN_TCL = $(SBY_ROOT)/syn/pnr_pdn.tcl
