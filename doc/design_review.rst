@@ -100,7 +100,8 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
      - Each copy is its own module, kept with ``keep_hierarchy`` and ``keep``.
      - ``make synth`` counts three flops per protected bit in the netlist;
        ``top_upsets`` and formal ``tmr_reg/prove`` check the vote and the
-       rewrite in RTL. The upset test has not been repeated on the netlist.
+       rewrite in RTL; ``make netlist-sim`` runs ``top_upsets`` on the
+       synthesized netlist
    * - 12
      - A segment longer than the three-row prefetch never commits if the
        pointer waits for its last row to be readable, so the builder hangs.

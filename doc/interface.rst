@@ -256,6 +256,12 @@ aborted for that ITAGL, is dropped without a count. Answers and beats for an
 ITAGL older than the last clear are dropped without a count too. A group
 probes an ITAGL at the earliest in the cycle after its trigger strobe.
 
+With two probes outstanding, the segment that a dropped answer or beat flags
+is the older one, whose columns are being read. A reset keeps no record of
+the ITAGLs before it, so a beat that a column had already launched when a
+short reset ended is counted in ``COL_ERRORS`` like any beat with no read
+open.
+
 Watermark. Before a group reads a column it waits until its end-of-column
 buffer has at least ``EOC_WATERMARK`` free region slots. The buffer holds 512
 slots, but shows at most 384 free, because it keeps 64 rows back so that the
