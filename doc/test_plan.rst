@@ -59,29 +59,30 @@ Features and tests
      - tests
      - cover points
    * - Command port, sync lock, every symbol
-     - ``top_cmd_errors``, ``top_regs``, every top test
+     - ``top_cmd_errors``, ``top_cmd_cut_read``, ``top_regs``, every top test
      - ``command_symbols_cg``
    * - Command errors and relock
-     - ``top_cmd_errors``, ``top_regs`` (saturation)
+     - ``top_cmd_errors``, ``top_cmd_cut_read``, ``top_regs`` (saturation)
      - ``command_errors_cg``
    * - Triggers, ITAGs, 64 in flight and refusal
      - ``top_burst_64``, ``top_refuse_retire``, ``top_reset_mid_traffic``,
        ``top_col_stall`` (ITAGL reuse)
      - ``triggers_cg``, ``in_flight_cg``
    * - Register map, clamping, read-only and unmapped addresses
-     - ``top_regs``
+     - ``top_regs``, ``top_register_fields``
      - ``register_access_cg``, ``register_clamps_cg``
    * - Counters
      - ``top_regs``, ``top_cmd_errors``, ``top_burst_64``, ``top_col_stall``,
        ``top_col_errors``, ``top_eoc_overflow``, ``top_counter_race``,
-       ``top_upsets``
+       ``top_upsets``, ``top_counter_clear``
      - ``counters_cg``
    * - Read-back queue and service period
      - ``top_service_period``, ``top_regs``
      - ``readback_cg``, ``lane_blocks_cg``
    * - Column bus: probes, reads, beats, checks and timeout
      - ``top_probe_overlap``, ``top_last_column_hit``, ``top_col_stall``,
-       ``top_col_errors``, ``top_counter_race``, ``top_random_occ``
+       ``top_col_errors``, ``top_col_answer_errors``, ``top_cut_to_tag``,
+       ``top_counter_race``, ``top_random_occ``
      - ``column_requests_cg``, ``column_answers_cg``, ``column_beats_cg``,
        ``column_events_cg``
    * - Watermark and EoC overflow
@@ -95,12 +96,14 @@ Features and tests
        ``unit_hitmap_encoder``
      - ``regions_cg``, ``streams_cg``
    * - Streams: events per stream, tags, NS, chip ID, padding
-     - ``top_backlog_n``, ``top_boundary_63``, ``top_chipid_multiblock``,
-       ``top_format_backlog``, ``unit_stream_assembler``
+     - ``top_backlog_n``, ``top_backlog_n_sweep``, ``top_boundary_63``,
+       ``top_chipid_multiblock``, ``top_format_backlog``,
+       ``unit_stream_assembler``
      - ``streams_cg``, ``events_cg``
    * - Hit limit and truncation marker
      - ``top_regs``, ``top_format_backlog``, ``top_clear_mid``,
-       ``top_col_stall``, ``top_col_errors``, ``top_eoc_overflow``
+       ``top_col_stall``, ``top_col_errors``, ``top_eoc_overflow``,
+       ``top_cut_to_tag``, ``top_hit_limit_ccol``
      - ``truncation_cg``
    * - Lanes: deal, idle blocks, backpressure
      - ``top_lane_change``, ``top_utilization``, ``top_random_occ``
@@ -397,59 +400,80 @@ Clear and reset
 Points not yet reached
 ----------------------
 
-No test reaches the points below. Each is listed in
-``dv/coverage/exclusions.txt`` with its reason until the test exists, and
-the line is removed when the test lands.
+The points below were the last to be reached, each by a directed test
+written for it. One is still listed in ``dv/coverage/exclusions.txt``:
+``truncation_cg.cause_x_marker.overflow_x_after_tag``. Its stimulus runs in
+``top_cut_to_tag`` and the event is checked there, but the cover takes an
+event's truncation cause when the event is decoded, before the scoreboard
+predicts an overflow at the end of the test, so the event is counted as cut
+by the hit limit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 30 20 30 30
 
    * - point
+     - test
      - stimulus
      - expected at the ports
    * - ``column_answers_cg.kind.wrong_itag``
-     - one column answers a probe with the ITAGL's lowest bit flipped
-     - COL_ERRORS counts one, the event carries the marker, the other
-       columns of the group are read
+     - ``top_col_answer_errors``
+     - one column answers a probe first with the next ITAGL, then with the
+       right one a cycle later
+     - COL_ERRORS counts one, COL_TIMEOUTS does not count, the event
+       carries the marker and every region is read
    * - ``column_answers_cg.kind.unexpected``, ``column_beats_cg.kind.after_abort``
-     - a column holds its status answer, or stalls its drain, past the
-       timeout and then sends it after the abort
+     - ``top_col_answer_errors``
+     - a column holds its status answer, or stalls its drain after the first
+       beat, past the timeout and then sends it after the abort
      - COL_TIMEOUTS counts one, COL_ERRORS does not count, the late answer
        or beat adds no region, the event carries the marker
    * - ``command_errors_cg.cut_command.read``
-     - ``8'h2D``, one data symbol, then a header
+     - ``top_cmd_cut_read``
+     - ``8'h2D``, one data symbol, then a header (idle, or another read)
      - CMD_ERRORS counts one, no read-back block, the decoder unlocks
    * - ``command_symbols_cg.symbol.sync``
+     - ``top_cmd_cut_read``
      - sync while the decoder is locked, between commands
      - no error is counted and CHIP_STATUS still reads 1
    * - ``streams_cg.events.seven``, ``streams_cg.events.ten``
-     - a backlog of complete events with EVENTS_PER_STREAM 7 and 10, as in
-       ``top_backlog_n``
+     - ``top_backlog_n_sweep``
+     - a backlog of complete events behind held lanes, for every
+       EVENTS_PER_STREAM from 1 to 16
      - every stream but the last holds exactly N events
    * - ``truncation_cg.cause_x_marker.timeout_x_after_tag``
+     - ``top_cut_to_tag``
      - an event whose only column with hits holds its status answer past
        the timeout
      - the event is its tag and the marker, COL_TIMEOUTS counts one
    * - ``truncation_cg.cause_x_marker.column_error_x_after_tag``
-     - an event whose only column sends a bad first beat and nothing else
-     - the event is its tag and the marker, COL_ERRORS counts one
+     - ``top_cut_to_tag``
+     - an event whose only column has one region and sends it with the next
+       ITAGL, then nothing
+     - the event is its tag and the marker, COL_ERRORS counts one, and
+       COL_TIMEOUTS counts one because no valid first beat follows
    * - ``truncation_cg.cause_x_marker.overflow_x_after_tag``
+     - ``top_cut_to_tag``
      - an event whose regions all reach an end-of-column buffer already
-       filled by older events (watermark 0, lanes held)
-     - the event is its tag and the marker, EOC_OVERFLOW counts each region
+       filled by an older event (watermark 0, lanes held)
+     - the event is its tag and the marker, EOC_OVERFLOW counts every
+       dropped region
    * - ``events_cg.regions_x_truncated.one_x_truncated``
-     - two regions in one ccol, HIT_LIMIT equal to the hits of the first
+     - ``top_hit_limit_ccol``
+     - two regions in one ccol, neighbours or not, HIT_LIMIT equal to the
+       hits of the first
      - the first region with islast set, then the marker, HIT_LIMIT_TRUNC
-       counts one
+       counts one per event
    * - ``register_access_cg.written`` for TRIG_REFUSED, EOC_OVERFLOW,
        COL_TIMEOUTS, HIT_LIMIT_TRUNC and SEU_CORRECTED
+     - ``top_counter_clear``, ``top_cut_to_tag``, ``top_hit_limit_ccol``
      - a write of any value once the counter has counted
      - the counter reads 0
    * - ``register_clamps_cg.kind`` for FORMAT, POWER and EVENTS_PER_STREAM
        with bits above their fields
+     - ``top_register_fields``
      - writes of 0xFFE3 to FORMAT, 0xFFFE to POWER and 0x0101 to
-       EVENTS_PER_STREAM
-     - reads of 0x0003, 0 and 16. The expected value compares the whole
-       word with the range, which the scoreboard's clamp does not yet do
-       (it masks the field first and would expect 1).
+       EVENTS_PER_STREAM, and words above the range to LANES, COL_TIMEOUT,
+       EOC_WATERMARK and SERVICE_PERIOD
+     - reads of 0x0003, 0 and 16, and the nearest legal value for the
+       others (the whole word is compared with the range)

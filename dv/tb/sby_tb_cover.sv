@@ -480,12 +480,12 @@ module sby_tb_cover
   function automatic symbol_e header_of(logic [7:0] symbol, output bit valid);
     valid = 1'b1;
     case (symbol)
-      SYMBOL_IDLE: return SYMBOL_IDLE;
-      SYMBOL_SYNC: return SYMBOL_SYNC;
-      SYMBOL_TRIGGER: return SYMBOL_TRIGGER;
-      SYMBOL_READ:   return SYMBOL_READ;
-      SYMBOL_WRITE:   return SYMBOL_WRITE;
-      SYMBOL_CLEAR:  return SYMBOL_CLEAR;
+      sby_tb_pkg::SYMBOL_IDLE: return SYMBOL_IDLE;
+      sby_tb_pkg::SYMBOL_SYNC: return SYMBOL_SYNC;
+      sby_tb_pkg::SYMBOL_TRIGGER: return SYMBOL_TRIGGER;
+      sby_tb_pkg::SYMBOL_READ:   return SYMBOL_READ;
+      sby_tb_pkg::SYMBOL_WRITE:   return SYMBOL_WRITE;
+      sby_tb_pkg::SYMBOL_CLEAR:  return SYMBOL_CLEAR;
       default:  valid = 1'b0;
     endcase
     return SYMBOL_DATA;
@@ -537,7 +537,7 @@ module sby_tb_cover
   function automatic void command_error(command_error_e kind, logic [7:0] symbol);
     command_errors.sample(kind, needed > 0 ? header : SYMBOL_IDLE);
     needed = 0;
-    locked = (symbol == SYMBOL_SYNC);
+    locked = (symbol == sby_tb_pkg::SYMBOL_SYNC);
   endfunction
 
   // COMMAND PORT
@@ -549,8 +549,8 @@ module sby_tb_cover
       locked = 1'b0;
       needed = 0;
     end else if (!locked) begin
-      command_symbols.sample(i_cmd == SYMBOL_SYNC ? SYMBOL_UNLOCKED_SYNC : SYMBOL_UNLOCKED_OTHER, 0);
-      locked = (i_cmd == SYMBOL_SYNC);
+      command_symbols.sample(i_cmd == sby_tb_pkg::SYMBOL_SYNC ? SYMBOL_UNLOCKED_SYNC : SYMBOL_UNLOCKED_OTHER, 0);
+      locked = (i_cmd == sby_tb_pkg::SYMBOL_SYNC);
     end else if (needed == 0) begin
       if (valid) begin
         command_symbols.sample(symbol, 0);
@@ -568,7 +568,7 @@ module sby_tb_cover
       value = (value << 4) | int'(i_cmd[3:0]);
       needed--;
       if (needed == 0) command_done(header);
-    end else if (i_cmd == SYMBOL_SYNC) begin
+    end else if (i_cmd == sby_tb_pkg::SYMBOL_SYNC) begin
       command_error(ERROR_CUT_BY_SYNC, i_cmd);
     end else if (valid) begin
       command_error(ERROR_CUT_BY_HEADER, i_cmd);
@@ -708,7 +708,7 @@ module sby_tb_cover
         continue;
       end
       if (!i_lane_ctrl[l]) kind = i_lane_data[l][63] ? BLOCK_DATA_FIRST : BLOCK_DATA_LATER;
-      else if (i_lane_data[l][63:56] == 8'(BLOCK_READBACK)) kind = BLOCK_READBACK;
+      else if (i_lane_data[l][63:56] == 8'(sby_tb_pkg::BLOCK_READBACK)) kind = BLOCK_READBACK;
       else if (i_lane_data[l][63:56] == 8'(BLOCK_FORMAT)) kind = BLOCK_MARKER;
       else kind = BLOCK_IDLE;
       if (kind != BLOCK_IDLE) last_busy = now;
@@ -862,14 +862,14 @@ module sby_tb_cover
   end
 
   sync_first_after_reset :
-  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_cmd == SYMBOL_SYNC));
+  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_cmd == sby_tb_pkg::SYMBOL_SYNC));
 
   command_second_after_reset :
-  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_cmd == SYMBOL_SYNC) ##1
-      (i_cmd == SYMBOL_READ || i_cmd == SYMBOL_TRIGGER || i_cmd == SYMBOL_WRITE));
+  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_cmd == sby_tb_pkg::SYMBOL_SYNC) ##1
+      (i_cmd == sby_tb_pkg::SYMBOL_READ || i_cmd == sby_tb_pkg::SYMBOL_TRIGGER || i_cmd == sby_tb_pkg::SYMBOL_WRITE));
 
   command_straddles_reset :
-  cover property (@(posedge i_clk) (!i_rst_n && i_cmd != SYMBOL_IDLE) ##1
+  cover property (@(posedge i_clk) (!i_rst_n && i_cmd != sby_tb_pkg::SYMBOL_IDLE) ##1
       (i_rst_n && i_cmd[7:4] == 4'h4));
 
   block_first_after_reset :

@@ -36,6 +36,15 @@ module sby_tb_matrix (
   bit answered_hits[MATRIX_CCOLS][NUM_ITAGL];
   sby_tb_drain drains[MATRIX_CCOLS][$];
   sby_tb_trigger use_of[NUM_ITAGL];
+  bit status_fake[MATRIX_CCOLS][$];
+  sby_tb_drain kept_drains[$];
+
+  // FAULT KNOBS, SET BY THE TESTS
+  int wrong_status_use = -1;  // trigger index whose probe gets an extra answer with another ITAGL
+  int wrong_status_ccol = 0;
+  int first_beat_error_use = -1;  // trigger index whose first beat carries the next ITAGL
+  int first_beat_error_ccol = 0;
+  bit keep_after_abort = 0;  // held answers and stalled drains survive an abort
 
   initial begin
     o_col_stat_valid = '0;
@@ -65,6 +74,12 @@ module sby_tb_matrix (
     status_request[column].delete(index);
     status_due[column].delete(index);
     status_use[column].delete(index);
+    status_fake[column].delete(index);
+  endfunction
+
+  function automatic bit is_kept(sby_tb_drain drain);
+    foreach (kept_drains[i]) if (kept_drains[i] == drain) return 1;
+    return 0;
   endfunction
 
   function automatic void drop_everything();
@@ -72,6 +87,7 @@ module sby_tb_matrix (
     for (int c = 0; c < MATRIX_CCOLS; c++) begin
       while (status_itagl[c].size() > 0) drop_status(c, 0);
       drains[c].delete();
+      kept_drains.delete();
       hold_until[c] = 0;
       for (int t = 0; t < NUM_ITAGL; t++) answered_hits[c][t] = 0;
     end
@@ -141,7 +157,8 @@ module sby_tb_matrix (
         stat_valid[c] = 1'b1;
         stat_hits[c]  = status_hits[c][0];
         stat_itag[c]  = 7'(status_itagl[c][0]);
-        if (status_hits[c][0]) answered_hits[c][status_itagl[c][0]] = 1;
+        if (status_fake[c][0]) status_use[c][0].error_column(c);
+        else if (status_hits[c][0]) answered_hits[c][status_itagl[c][0]] = 1;
         drop_status(c, 0);
         emitted_status[c] = 1;
       end
@@ -154,6 +171,11 @@ module sby_tb_matrix (
         beat_hitmap[c] = 16'(region.hitmap);
         beat_tot[c] = region.tot;
         beat_last[c] = drain.regions.size() == 0;
+        if (drain.use_of.index == first_beat_error_use && c == first_beat_error_ccol - 1 &&
+            drain.beats_sent == 0) begin
+          beat_itag[c] = beat_itag[c] + 7'd1;
+          drain.use_of.error_column(c);
+        end
         if (drain.use_of.index == beat_error_use && drain.beats_sent == 1 &&
             !drain.use_of.cause_column_error)
           inject_beat_error(c, drain, region, beat_valid, beat_itag, beat_qrow, beat_hitmap,
@@ -166,7 +188,11 @@ module sby_tb_matrix (
         if (col_gap_percent > 0 && timing_rng.percent(col_gap_percent))
           drain.next_due += longint'(1 + timing_rng.below(3));
         if (drain.beats_sent == 1) drain.next_due += longint'(drain.stall_after_first);
-        if (beat_last[c]) void'(drains[c].pop_front());
+        if (beat_last[c]) begin
+          void'(drains[c].pop_front());
+          for (int i = kept_drains.size() - 1; i >= 0; i--)
+          if (kept_drains[i] == drain) kept_drains.delete(i);
+        end
       end
     end
 
@@ -280,7 +306,21 @@ module sby_tb_matrix (
           tb_fail($sformatf("group %0d probes ITAGL %0d with two probes outstanding", g, itagl));
         due = cycle + longint'(2 + extra_latency());
         if (due <= last_status_due[column]) due = last_status_due[column] + 1;
+
+        // Extra answer with the next ITAGL, in the cycle before the real one.
+        // An older ITAGL would be a legal late answer, dropped without a count.
+        if (use_of[itagl].index == wrong_status_use && column == wrong_status_ccol - 1) begin
+          status_itagl[column].push_back((itagl + 1) % NUM_ITAGL);
+          status_hits[column].push_back(1'b1);
+          status_request[column].push_back(cycle);
+          status_due[column].push_back(due);
+          status_use[column].push_back(use_of[itagl]);
+          status_fake[column].push_back(1'b1);
+          due++;
+        end
+
         last_status_due[column] = due;
+        status_fake[column].push_back(1'b0);
         status_itagl[column].push_back(itagl);
         status_hits[column].push_back(marks[itagl*MATRIX_CCOLS+column].size() != 0);
         status_request[column].push_back(cycle);
@@ -309,7 +349,7 @@ module sby_tb_matrix (
                 "ccol %0d read for ITAGL %0d without a status answer with hits", c + 1, itagl));
       for (int k = 0; k < GROUP_CCOLS; k++) begin
         column = (c / GROUP_CCOLS) * GROUP_CCOLS + k;
-        if (drains[column].size() != 0)
+        if (drains[column].size() > 0 && !is_kept(drains[column][$]))
           tb_fail($sformatf("ccol %0d read while ccol %0d still sends beats", c + 1, column + 1));
       end
       if (marks[itagl*MATRIX_CCOLS+c].size() == 0)
@@ -333,9 +373,13 @@ module sby_tb_matrix (
       itagl = int'(i_col_abort_itag[c/GROUP_CCOLS]);
       marks[itagl*MATRIX_CCOLS+c].delete();
       for (int i = drains[c].size() - 1; i >= 0; i--)
-      if (drains[c][i].itagl == itagl) drains[c].delete(i);
-      for (int i = status_itagl[c].size() - 1; i >= 0; i--)
-      if (status_itagl[c][i] == itagl) drop_status(c, i);
+      if (drains[c][i].itagl == itagl) begin
+        if (keep_after_abort) kept_drains.push_back(drains[c][i]);
+        else drains[c].delete(i);
+      end
+      if (!keep_after_abort)
+        for (int i = status_itagl[c].size() - 1; i >= 0; i--)
+        if (status_itagl[c][i] == itagl) drop_status(c, i);
       answered_hits[c][itagl] = 0;
       abort_cycle[c] = cycle;
       aborts_seen++;

@@ -110,32 +110,19 @@ class sby_tb_scoreboard;
     pending_triggers.push_back(entry);
   endfunction
 
+  // Numeric registers compare the whole written word with their range, and
+  // only FORMAT and POWER ignore the bits above their fields
   static function int clamp(int addr, int data);
-    int field;
+    int word = data & 'hFFFF;
     case (addr)
-      ADDR_FORMAT: return data & 'h1F;
-      ADDR_LANES: begin
-        field = data & 3;
-        return (field == 3) ? 2 : field;
-      end
-      ADDR_EVENTS_PER_STREAM: begin
-        field = data & 'h1F;
-        return (field < 1) ? 1 : (field > 16) ? 16 : field;
-      end
-      ADDR_HIT_LIMIT: return data & 'hFFFF;
-      ADDR_COL_TIMEOUT: begin
-        field = data & 'hFF;
-        return (field < 4) ? 4 : field;
-      end
-      ADDR_EOC_WATERMARK: begin
-        field = data & 'h3FF;
-        return (field > 512) ? 512 : field;
-      end
-      ADDR_SERVICE_PERIOD: begin
-        field = data & 'hFF;
-        return (field < 1) ? 1 : field;
-      end
-      ADDR_POWER: return data & 1;
+      ADDR_FORMAT: return word & 'h1F;
+      ADDR_LANES: return (word > 2) ? 2 : word;
+      ADDR_EVENTS_PER_STREAM: return (word < 1) ? 1 : (word > 16) ? 16 : word;
+      ADDR_HIT_LIMIT: return word;
+      ADDR_COL_TIMEOUT: return (word < 4) ? 4 : (word > 255) ? 255 : word;
+      ADDR_EOC_WATERMARK: return (word > 512) ? 512 : word;
+      ADDR_SERVICE_PERIOD: return (word < 1) ? 1 : (word > 255) ? 255 : word;
+      ADDR_POWER: return word & 1;
       default: return 0;
     endcase
   endfunction

@@ -1802,6 +1802,490 @@ module sby_tb_tests (
     finish_checks();
   endtask
 
+  // HELPERS FOR THE FAULT TESTS
+  function automatic int ccol_regions(int index, int ccol);
+    sby_tb_region_t region;
+    int count = 0;
+    for (int r = 0; r < sb.event_regions[index]; r++) begin
+      sby_dec_get_region(index, r, region.ccol, region.qrow, region.hitmap, region.tot);
+      if (region.ccol == ccol) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit has_region(int index, int ccol, int qrow);
+    sby_tb_region_t region;
+    for (int r = 0; r < sb.event_regions[index]; r++) begin
+      sby_dec_get_region(index, r, region.ccol, region.qrow, region.hitmap, region.tot);
+      if (region.ccol == ccol && region.qrow == qrow) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Every injected region outside the given ccol is in the event
+  task automatic expect_other_columns(int index, sby_tb_region_t injected[$], int skip_ccol,
+                                      string what);
+    foreach (injected[i])
+      if (injected[i].ccol != skip_ccol && !has_region(index, injected[i].ccol, injected[i].qrow))
+        tb_fail($sformatf(
+                "%s: region ccol %0d qrow %0d missing", what, injected[i].ccol, injected[i].qrow));
+  endtask
+
+  task automatic counter_delta(int addr, ref int previous, output int delta);
+    int data;
+    reg_read(addr, data);
+    delta = data - previous;
+    previous = data;
+  endtask
+
+  task automatic set_wrong_status(int use_index, int ccol);
+    tb_top.u_matrix.wrong_status_use  = use_index;
+    tb_top.u_matrix.wrong_status_ccol = ccol;
+  endtask
+
+  // STATUS ANSWERS AND BEATS OUTSIDE THE PROTOCOL
+  task automatic test_col_answer_errors();
+    sby_tb_hit_set hits;
+    sby_tb_region_t injected[3][$];
+    int index[3];
+    int errors[3];
+    int timeouts[3];
+    int error_count = 0;
+    int timeout_count = 0;
+    string names[] = '{
+        "wrong-ITAGL status answer on ccol 8",
+        "status answer on ccol 20 after its timeout abort",
+        "beats of ccol 14 after its timeout abort"
+    };
+    reg_write(ADDR_LANES, 1);
+
+    // Extra status answer with another ITAGL, the real one a cycle later
+    hits = region_set(8, 30, 3, 2);
+    merge(hits, region_set(10, 100, 2));
+    merge(hits, region_set(30, 7, 2));
+    hits.to_regions(injected[0]);
+    index[0] = sb.accepted.size();
+    set_wrong_status(index[0], 8);
+    sb.gen.push_directed(hits);
+    send_trigger('h91);
+    drain();
+    set_wrong_status(-1, 0);
+    counter_delta(ADDR_COL_ERRORS, error_count, errors[0]);
+    counter_delta(ADDR_COL_TIMEOUTS, timeout_count, timeouts[0]);
+
+    // Status answer held past the timeout and sent after the abort
+    tb_top.u_matrix.keep_after_abort = 1;
+    hits = region_set(20, 50, 4);
+    merge(hits, region_set(21, 12, 2));
+    merge(hits, region_set(40, 150, 2));
+    hits.to_regions(injected[1]);
+    index[1] = sb.accepted.size();
+    stall_kind = STALL_STATUS;
+    stall_use = index[1];
+    stall_ccol = 20;
+    stall_cycles = 90;
+    sb.gen.push_directed(hits);
+    send_trigger('h92);
+    wait_cycles(300);
+    drain();
+    counter_delta(ADDR_COL_ERRORS, error_count, errors[1]);
+    counter_delta(ADDR_COL_TIMEOUTS, timeout_count, timeouts[1]);
+
+    // Drain stalled after its first beat, the rest sent after the abort
+    hits = region_set(13, 2, 3);
+    merge(hits, region_set(14, 60, 5, 3));
+    merge(hits, region_set(40, 10, 2));
+    hits.to_regions(injected[2]);
+    index[2] = sb.accepted.size();
+    stall_kind = STALL_BEAT;
+    stall_use = index[2];
+    stall_ccol = 14;
+    stall_cycles = 100;
+    sb.gen.push_directed(hits);
+    send_trigger('h93);
+    wait_cycles(400);
+    drain();
+    stall_kind = STALL_NONE;
+    tb_top.u_matrix.keep_after_abort = 0;
+    counter_delta(ADDR_COL_ERRORS, error_count, errors[2]);
+    counter_delta(ADDR_COL_TIMEOUTS, timeout_count, timeouts[2]);
+
+    sb.gen.occupancy = 1e-4;
+    send_triggers(8, 3, 30);
+    finish_checks(0);
+    foreach (index[i])
+      $display(
+          "%s: COL_ERRORS +%0d, COL_TIMEOUTS +%0d, truncated %0d, %0d of %0d regions",
+          names[i],
+          errors[i],
+          timeouts[i],
+          sb.event_truncated[index[i]],
+          sb.event_regions[index[i]],
+          injected[i].size()
+      );
+
+    // Wrong ITAGL: one count, the marker, every column still read
+    if (errors[0] != 1 || timeouts[0] != 0)
+      tb_fail($sformatf(
+              "%s: COL_ERRORS +%0d and COL_TIMEOUTS +%0d, expected +1 and +0",
+              names[0],
+              errors[0],
+              timeouts[0]
+              ));
+    if (!sb.event_truncated[index[0]]) tb_fail($sformatf("%s: event not truncated", names[0]));
+    expect_other_columns(index[0], injected[0], 0, names[0]);
+
+    // Late answer and late beats: a timeout each, no error count, nothing added
+    for (int i = 1; i < 3; i++) begin
+      if (errors[i] != 0 || timeouts[i] != 1)
+        tb_fail($sformatf(
+                "%s: COL_ERRORS +%0d and COL_TIMEOUTS +%0d, expected +0 and +1",
+                names[i],
+                errors[i],
+                timeouts[i]
+                ));
+      if (!sb.event_truncated[index[i]]) tb_fail($sformatf("%s: event not truncated", names[i]));
+    end
+    expect_other_columns(index[1], injected[1], 20, names[1]);
+    if (ccol_regions(index[1], 20) != 0)
+      tb_fail($sformatf("%s: %0d regions of ccol 20 read", names[1], ccol_regions(index[1], 20)));
+    expect_other_columns(index[2], injected[2], 14, names[2]);
+    if (ccol_regions(index[2], 14) > 1)
+      tb_fail($sformatf(
+              "%s: %0d regions of ccol 14 kept, only its first beat was in time",
+              names[2],
+              ccol_regions(
+                  index[2], 14
+              )
+              ));
+  endtask
+
+  // SYNC WHILE LOCKED AND A READ CUT SHORT
+  task automatic test_cmd_cut_read();
+    int reads;
+    int errors;
+    reg_expect(ADDR_CMD_ERRORS, 0, "CMD_ERRORS after reset");
+
+    // Sync is a no-op of a locked decoder
+    cmd_sync();
+    cmd_sync();
+    wait_cmds();
+    reg_expect(ADDR_CHIP_STATUS, 1, "CHIP_STATUS after sync while locked");
+    reg_expect(ADDR_CMD_ERRORS, 0, "CMD_ERRORS after sync while locked");
+
+    // Read header, one nibble, then a header
+    reads  = sb.next_read_id;
+    errors = cmd_errors;
+    cmd_raw(SYMBOL_READ);
+    cmd_nibbles(ADDR_CHIP_ID_CODE >> 4, 1);
+    cmd_raw(SYMBOL_IDLE);
+    cmd_nibbles(ADDR_CHIP_ID_CODE & 'hF, 1);
+    cmd_idle(4);
+    wait_cmds();
+    if (cmd_locked) tb_fail("decoder model still locked after a cut read");
+    wait_cycles(200);
+    if (sb.next_read_id != reads) tb_fail("the cut read was decoded");
+    cmd_sync();
+    reg_expect(ADDR_CMD_ERRORS, 1, "CMD_ERRORS after a cut read");
+    if (cmd_errors != errors + 1) tb_fail($sformatf("decoder model counts %0d errors", cmd_errors));
+
+    // The same, cut by a read that is then decoded after sync
+    cmd_raw(SYMBOL_READ);
+    cmd_nibbles(ADDR_TRIG_ACCEPTED >> 4, 1);
+    cmd_read(ADDR_CHIP_ID_CODE);
+    cmd_sync();
+    wait_cmds();
+    reg_expect(ADDR_CMD_ERRORS, 2, "CMD_ERRORS after a read cut by a read header");
+    reg_expect(ADDR_CHIP_STATUS, 1, "CHIP_STATUS after sync");
+    sb.gen.occupancy = 1e-4;
+    send_triggers(4, 3, 20);
+    finish_checks();
+  endtask
+
+  // BACKLOGS AT EVERY STREAM LENGTH
+  task automatic test_backlog_n_sweep();
+    int first[17];
+    int count[17];
+    for (int n = 1; n <= 16; n++) begin
+      reg_write(ADDR_EVENTS_PER_STREAM, n);
+      ser_hold = 1;
+      first[n] = sb.accepted.size();
+      count[n] = 2 * n + 1 + test_rng.below(n);
+      sb.gen.push_directed(region_set(3, 0, 192));
+      for (int i = 0; i < count[n]; i++)
+      sb.gen.push_directed(region_set(1 + test_rng.below(48), test_rng.below(190), 2));
+      for (int i = 0; i <= count[n]; i++) send_trigger(i);
+      wait_cmds();
+      wait_cycles(1500);
+      ser_hold = 0;
+      drain();
+    end
+    finish_checks();
+    for (int n = 1; n <= 16; n++) begin
+      int last = first[n] + count[n];
+      int full = 0;
+      foreach (sb.stream_first[s]) begin
+        int from = sb.stream_first[s];
+        int to = from + sb.stream_events[s] - 1;
+        if (to < first[n] || from > last || (from <= first[n] && to >= first[n])) continue;
+        if (to == last) begin
+          if (sb.stream_events[s] > n)
+            tb_fail($sformatf(
+                    "last backlog stream holds %0d events with N = %0d", sb.stream_events[s], n));
+        end else if (sb.stream_events[s] != n) begin
+          tb_fail($sformatf(
+                  "backlog stream %0d holds %0d events with N = %0d", s, sb.stream_events[s], n));
+        end else begin
+          full++;
+        end
+      end
+      if (full == 0) tb_fail($sformatf("no complete backlog stream with N = %0d", n));
+    end
+  endtask
+
+  // EVENTS CUT TO THEIR TAG
+  task automatic test_cut_to_tag();
+    sby_tb_hit_set hits;
+    int index[3];
+    int errors = 0;
+    int timeouts = 0;
+    int delta_errors;
+    int delta_timeouts;
+    int overflows;
+    int kept = 0;
+    int injected = 0;
+    sby_tb_region_t region;
+    reg_write(ADDR_LANES, 2);
+
+    // The only column with hits holds its status answer past the timeout
+    index[0] = sb.accepted.size();
+    stall_kind = STALL_STATUS;
+    stall_use = index[0];
+    stall_ccol = 17;
+    stall_cycles = 80;
+    sb.gen.push_directed(region_set(17, 33, 3));
+    send_trigger('hA1);
+    wait_cycles(300);
+    drain();
+    stall_kind = STALL_NONE;
+    counter_delta(ADDR_COL_TIMEOUTS, timeouts, delta_timeouts);
+    counter_delta(ADDR_COL_ERRORS, errors, delta_errors);
+    if (delta_timeouts != 1 || delta_errors != 0)
+      tb_fail($sformatf(
+              "status held on the only column: COL_TIMEOUTS +%0d, COL_ERRORS +%0d",
+              delta_timeouts,
+              delta_errors
+              ));
+
+    // The only column sends its single beat with another ITAGL, then nothing
+    index[1] = sb.accepted.size();
+    tb_top.u_matrix.first_beat_error_use = index[1];
+    tb_top.u_matrix.first_beat_error_ccol = 26;
+    sb.gen.push_directed(region_set(26, 140, 1));
+    send_trigger('hA2);
+    wait_cycles(300);
+    drain();
+    tb_top.u_matrix.first_beat_error_use = -1;
+    counter_delta(ADDR_COL_TIMEOUTS, timeouts, delta_timeouts);
+    counter_delta(ADDR_COL_ERRORS, errors, delta_errors);
+    if (delta_timeouts != 1 || delta_errors != 1)
+      tb_fail($sformatf(
+              "bad single beat on the only column: COL_TIMEOUTS +%0d, COL_ERRORS +%0d, expected +1 each",
+              delta_timeouts,
+              delta_errors
+              ));
+
+    // Every region of an event reaches a buffer that is already full
+    reg_write(ADDR_EOC_WATERMARK, 0);
+    hits = region_set(1, 0, 192);
+    merge(hits, region_set(2, 0, 192));
+    merge(hits, region_set(3, 0, 192));
+    ser_hold = 1;
+    index[2] = sb.accepted.size() + 1;
+    sb.gen.push_directed(hits);
+    send_trigger('hA3);
+    sb.gen.push_directed(region_set(4, 20, 6));
+    send_trigger('hA4);
+    wait_cmds();
+    wait_cycles(2500);
+    ser_hold = 0;
+    drain();
+    reg_read(ADDR_EOC_OVERFLOW, overflows);
+    reg_write(ADDR_EOC_WATERMARK, 192);
+
+    // Counters clear on a write
+    write_expect(ADDR_EOC_OVERFLOW, 'h5A5A, 0);
+    write_expect(ADDR_COL_TIMEOUTS, 'h0001, 0);
+    write_expect(ADDR_COL_ERRORS, 'h0000, 0);
+
+    sb.gen.occupancy = 1e-4;
+    send_triggers(6, 3, 30);
+    finish_checks(0);
+    for (int e = index[2] - 1; e <= index[2]; e++)
+      for (int r = 0; r < sb.event_regions[e]; r++) begin
+        sby_dec_get_region(e, r, region.ccol, region.qrow, region.hitmap, region.tot);
+        if (region.ccol <= GROUP_CCOLS) kept++;
+      end
+    injected = 3 * MATRIX_QROWS + 6;
+    $display("cut to tag: regions %0d, %0d, %0d; overflow pair kept %0d of %0d, EOC_OVERFLOW %0d",
+             sb.event_regions[index[0]], sb.event_regions[index[1]], sb.event_regions[index[2]],
+             kept, injected, overflows);
+    foreach (index[i])
+      if (!sb.event_truncated[index[i]] || sb.event_regions[index[i]] != 0)
+        tb_fail($sformatf(
+                "event %0d of the test is not its tag and the marker (%0d regions)",
+                i,
+                sb.event_regions[index[i]]
+                ));
+    if (overflows != injected - kept)
+      tb_fail($sformatf(
+              "EOC_OVERFLOW reads %0d, %0d regions were dropped", overflows, injected - kept));
+  endtask
+
+  // HIT LIMIT INSIDE ONE CCOL
+  task automatic test_hit_limit_ccol();
+    sby_tb_hit_set hits;
+    sby_tb_region_t regions[$];
+    sby_tb_region_t region;
+    int index[2];
+    int qrows[2] = '{21, 90};
+    int limit;
+    int truncs;
+    reg_write(ADDR_FORMAT, 'h03);
+    foreach (index[i]) begin
+      hits = region_set(9, 20, 1);
+      merge(hits, region_set(9, qrows[i], 1));
+      hits.to_regions(regions);
+      limit = popcount16(regions[0].hitmap);
+      reg_write(ADDR_HIT_LIMIT, limit);
+      index[i] = sb.accepted.size();
+      sb.gen.push_directed(hits);
+      send_trigger('hB1 + i);
+      drain();
+    end
+    reg_write(ADDR_HIT_LIMIT, 0);
+    reg_expect(ADDR_HIT_LIMIT_TRUNC, 2, "HIT_LIMIT_TRUNC after two cut events");
+    write_expect(ADDR_HIT_LIMIT_TRUNC, 'hFFFF, 0);
+    sb.gen.occupancy = 1e-4;
+    send_triggers(4, 3, 20);
+    finish_checks();
+    foreach (index[i]) begin
+      if (!sb.event_truncated[index[i]] || sb.event_regions[index[i]] != 1)
+        tb_fail($sformatf(
+                "hit limit in ccol 9: %0d regions, truncated %0d, expected 1 and 1",
+                sb.event_regions[index[i]],
+                sb.event_truncated[index[i]]
+                ));
+      sby_dec_get_region(index[i], 0, region.ccol, region.qrow, region.hitmap, region.tot);
+      if (region.ccol != 9 || region.qrow != 20)
+        tb_fail($sformatf("hit limit kept ccol %0d qrow %0d", region.ccol, region.qrow));
+    end
+  endtask
+
+  // COUNTERS CLEARED BY A WRITE
+  task automatic test_counter_clear();
+    sby_tb_hit_set hits;
+    int data;
+
+    // TRIG_REFUSED
+    ser_hold = 1;
+    sb.gen.push_directed(sb.gen.random_hits(1e-2));
+    for (int i = 1; i < 64; i++) sb.gen.push_directed(sb.gen.random_hits(1e-4));
+    for (int i = 0; i < 65; i++) send_trigger(i);
+    wait_cmds();
+    wait_cycles(100);
+    ser_hold = 0;
+    drain();
+    reg_expect(ADDR_TRIG_REFUSED, 1, "TRIG_REFUSED with 65 triggers");
+    write_expect(ADDR_TRIG_REFUSED, 'h0007, 0);
+
+    // COL_TIMEOUTS
+    stall_kind = STALL_STATUS;
+    stall_use = sb.accepted.size();
+    stall_ccol = 33;
+    stall_cycles = 60;
+    sb.gen.push_directed(region_set(33, 3, 2));
+    send_trigger('hC1);
+    wait_cycles(200);
+    drain();
+    stall_kind = STALL_NONE;
+    reg_expect(ADDR_COL_TIMEOUTS, 1, "COL_TIMEOUTS after a held answer");
+    write_expect(ADDR_COL_TIMEOUTS, 'h8000, 0);
+
+    // HIT_LIMIT_TRUNC
+    reg_write(ADDR_HIT_LIMIT, 3);
+    sb.gen.push_directed(region_set(5, 10, 6));
+    send_trigger('hC2);
+    drain();
+    reg_write(ADDR_HIT_LIMIT, 0);
+    reg_expect(ADDR_HIT_LIMIT_TRUNC, 1, "HIT_LIMIT_TRUNC");
+    write_expect(ADDR_HIT_LIMIT_TRUNC, 'h0001, 0);
+
+    // EOC_OVERFLOW
+    reg_write(ADDR_EOC_WATERMARK, 0);
+    hits = region_set(1, 0, 192);
+    merge(hits, region_set(2, 0, 192));
+    merge(hits, region_set(3, 0, 192));
+    ser_hold = 1;
+    sb.gen.push_directed(hits);
+    send_trigger('hC3);
+    wait_cycles(1500);
+    ser_hold = 0;
+    drain();
+    reg_write(ADDR_EOC_WATERMARK, 192);
+    reg_read(ADDR_EOC_OVERFLOW, data);
+    if (data == 0) tb_fail("576 regions in one group did not overflow its buffer");
+    write_expect(ADDR_EOC_OVERFLOW, 'hFFFF, 0);
+
+    // SEU_CORRECTED
+    upset_format_copy(5'h15);
+    wait_cycles(4);
+    reg_expect(ADDR_SEU_CORRECTED, 1, "SEU_CORRECTED after one upset");
+    write_expect(ADDR_SEU_CORRECTED, 'h0100, 0);
+
+    sb.gen.occupancy = 1e-4;
+    send_triggers(4, 3, 20);
+    finish_checks(0);
+  endtask
+
+  // BITS ABOVE THE FIELDS
+  task automatic test_register_fields();
+    write_expect(ADDR_FORMAT, 'hFFE3, 'h0003);
+    write_expect(ADDR_LANES, 'h0101, 2);
+    write_expect(ADDR_LANES, 'h0100, 2);
+    write_expect(ADDR_EVENTS_PER_STREAM, 'h0101, 16);
+    write_expect(ADDR_EVENTS_PER_STREAM, 'h0103, 16);
+    write_expect(ADDR_EVENTS_PER_STREAM, 'h0020, 16);
+    write_expect(ADDR_EVENTS_PER_STREAM, 3, 3);
+    write_expect(ADDR_COL_TIMEOUT, 'h0101, 255);
+    write_expect(ADDR_COL_TIMEOUT, 'h0100, 255);
+    write_expect(ADDR_COL_TIMEOUT, 'hFF02, 255);
+    write_expect(ADDR_EOC_WATERMARK, 'h0401, 512);
+    write_expect(ADDR_EOC_WATERMARK, 'h8000, 512);
+    write_expect(ADDR_EOC_WATERMARK, 'h0200, 512);
+    write_expect(ADDR_SERVICE_PERIOD, 'h0100, 255);
+    write_expect(ADDR_SERVICE_PERIOD, 'h0101, 255);
+    write_expect(ADDR_POWER, 'hFFFE, 0);
+    write_expect(ADDR_POWER, 'hFFFF, 1);
+    write_expect(ADDR_POWER, 'h0002, 0);
+
+    // Traffic in the format taken from 0xFFE3 and four lanes
+    sb.gen.occupancy = 1e-3;
+    send_triggers(12, 3, 40);
+    drain();
+
+    // Back to the reset values, with bits above the fields again
+    write_expect(ADDR_FORMAT, 'hFF02, 'h0002);
+    write_expect(ADDR_LANES, 0, 0);
+    write_expect(ADDR_EVENTS_PER_STREAM, 16, 16);
+    write_expect(ADDR_COL_TIMEOUT, 32, 32);
+    write_expect(ADDR_EOC_WATERMARK, 192, 192);
+    write_expect(ADDR_SERVICE_PERIOD, 8, 8);
+    write_expect(ADDR_POWER, 'h7FF1, 1);
+    send_triggers(6, 3, 40);
+    finish_checks();
+  endtask
+
   // MAIN
   initial begin
     longint limit;
@@ -1847,6 +2331,13 @@ module sby_tb_tests (
       "col_timeout_max": test_col_timeout_max();
       "eoc_overflow_oldest": test_eoc_overflow_oldest();
       "reset_first_cycle": test_reset_first_cycle();
+      "col_answer_errors": test_col_answer_errors();
+      "cmd_cut_read": test_cmd_cut_read();
+      "backlog_n_sweep": test_backlog_n_sweep();
+      "cut_to_tag": test_cut_to_tag();
+      "hit_limit_ccol": test_hit_limit_ccol();
+      "counter_clear": test_counter_clear();
+      "register_fields": test_register_fields();
       default: tb_fail("unknown test");
     endcase
     $display("TEST %s PASS", test_name);
