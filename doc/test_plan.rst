@@ -401,12 +401,13 @@ Points not yet reached
 ----------------------
 
 The points below were the last to be reached, each by a directed test
-written for it. One is still listed in ``dv/coverage/exclusions.txt``:
-``truncation_cg.cause_x_marker.overflow_x_after_tag``. Its stimulus runs in
-``top_cut_to_tag`` and the event is checked there, but the cover takes an
-event's truncation cause when the event is decoded, before the scoreboard
-predicts an overflow at the end of the test, so the event is counted as cut
-by the hit limit.
+written for it. Three are still listed in ``dv/coverage/exclusions.txt``:
+``truncation_cg.cause.overflow`` and the two overflow crosses of
+``truncation_cg.cause_x_marker``. Their stimulus runs in
+``top_eoc_overflow_oldest`` and ``top_cut_to_tag`` and the events are
+checked there, but the cover takes an event's truncation cause when the
+event is decoded, before the scoreboard predicts an overflow at the end of
+the test, so the events are not counted as cut by overflow.
 
 .. list-table::
    :header-rows: 1

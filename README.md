@@ -52,23 +52,28 @@ are in `doc/design_review.rst`. The register map for software is
 The test command is:
 
 ```
-make lint elab test mutants formal
+make lint elab test mutants formal coverage
 ```
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/sby_sim.f`), waivers in `rtl/sby_lint.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/sby_sim.f`), waivers in `rtl/sby_lint.vlt`, and slang on the top-level testbench |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (`syn/elab.ys`) |
 | `make test` | the C model self-test, the unit testbenches under `dv/unit` and the top-level tests of `dv/tests/top_tests.txt` |
 | `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the RTL) against the tests named there |
 | `make formal` | SymbiYosys checks under `dv/formal`, each with its proof kind and depth |
-| `make coverage` | line and branch coverage of the RTL over every test (outside CI) |
-| `make synth` | synthesis in the OpenROAD flow for IHP SG13G2, with the triplication count (outside CI) |
+| `make coverage` | line and branch coverage of the RTL and the cover points of `doc/test_plan.rst` over every test; fails below 90 % or on an unhit point that `dv/coverage/exclusions.txt` does not list with its reason |
+| `make synth` | synthesis in the OpenROAD flow for IHP SG13G2, with the triplication count and slow-corner timing (outside CI) |
+| `make netlist-sim` | the netlist of the last `make synth` started from X in Icarus, then top-level tests (the upset test among them) on the netlist under Verilator (outside CI) |
+| `make power` | OpenSTA power of the synthesized netlist from netlist-simulation VCDs at 1e-6 and 1e-3 (outside CI) |
+| `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`), with routing, DRC and slow and fast corner slack per unit (outside CI) |
 | `make unit-timing` | each unit synthesized alone and timed at the slow corner (outside CI) |
 | `make flop-counts` | regenerates `dv/tb/sby_flop_counts.svh`, the flops per clock branch; `make test` fails if it is stale |
 
-Tools: Verilator 5, slang, Yosys with read_slang, gcc. SymbiYosys and the
-OpenROAD flow with the IHP SG13G2 kit are needed for `formal` and `synth`.
+Tools: Verilator 5, slang, Yosys with read_slang, gcc, SymbiYosys. The
+OpenROAD flow with the IHP SG13G2 kit and Icarus Verilog are needed for
+`synth`, `netlist-sim`, `power`, `pnr` and `unit-timing`. The test plan
+with its cover points is `doc/test_plan.rst`.
 
 ## Measured results
 
@@ -78,23 +83,27 @@ testbenches. Synthesis figures are before placement.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| Empty-event latency, idle chip, one lane | 27 cycles | at most 64 | `make test` (`top_empty_event`) |
+| Empty-event latency, idle chip, one lane | 24 cycles | at most 64 | `make test` (`top_empty_event`) |
 | Empty-event latency, idle chip, four lanes | 24 cycles | at most 64 | `make test` (`top_empty_event`) |
 | Payload utilization, four lanes, 1e-3 random clusters, plain | 98.1 % | at least 90 % | `make test` (`top_utilization`) |
 | Payload utilization, four lanes, 1e-3 random clusters, binary tree | 95.4 % | at least 90 % | `make test` (`top_utilization`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 3.77 % of all flops | at most 15 % | `make test` (`top_power_low_occ`) |
-| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 31.0 % of all flops | none | `make test` (`top_power_high_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 4.03 % of 31,267 flops | at most 15 % | `make test` (`top_power_low_occ`) |
+| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 32.5 % of 31,267 flops | none | `make test` (`top_power_high_occ`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.40 (3.29 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 99.7 % (643 of 645) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's points) | 100 % (303 of 303 lines, 364 of 364 branches, simulation-only assertion sections excluded) | 90 % | `make coverage` |
+| Test plan cover points | 366 of 369 hit, 3 listed in `dv/coverage/exclusions.txt` with their reason | all hit or listed | `make coverage` |
 | Planted faults killed | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waived.txt`) | all, at most two waived | `make mutants` |
 | Formal checks | 15 of 15 tasks pass (6 unbounded proofs, 4 bounded at depth 6 to 24, 5 covers) | all pass | `make formal` |
-| Whole block: cells, area (before the skid buffers) | 401,472 cells, 6.78 mm^2 with 2.24 mm^2 of SRAM | none | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner (before the skid buffers) | -82.8 ns | at least 0 | `make synth` |
+| Whole block: cells, area | 535,256 cells, 8.27 mm^2 with 2.24 mm^2 of SRAM (netlist before the EoC area cut and the builder's head flags) | none | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, before buffering | -75.7 ns (same netlist) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner | event builder -1.40 ns; every other unit met, from +2.37 ns (column sequencer) to +8.01 ns (command decoder), EoC buffer +4.35 ns with the SRAM macro as a black box | at least 0 | `make unit-timing` |
+| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | 118 of 118 control output bits known; `empty_event`, `boundary_63` and `upsets` pass (same netlist) | all known, one test passes | `make netlist-sim` |
+| Power, typical corner, before placement, 4,000-cycle window | 7.94 mW at 1e-6 and 1 MHz triggers, 55.4 mW at 1e-3 (same netlist, activity partly estimated, see known issues) | reported | `make power` |
+| Per-unit worst setup slack at 12.5 ns, slow corner | every unit met, from +1.79 ns (event builder) to +8.01 ns (command decoder); EoC buffer +4.37 ns with the SRAM macro as a black box | at least 0 | `make unit-timing` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners | 7 of 14 units routed with no DRC violation and positive setup and hold slack (power controller, command decoder, registers, lane framer, lane distributor, block splitter, skid buffer); 7 not yet laid out | every unit passes | `make pnr` |
 
 ## Known issues
 
@@ -102,47 +111,68 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Timing. The whole block was synthesized once, before the skid buffers went
-  in, with a worst setup slack of -82.8 ns at the slow corner (`make
-  synth`), on a ready chain that ran from the assembler back into the EoC
-  buffers. The skid buffers cut that chain. A per-unit run (`make
-  unit-timing`) then found the event builder's select stage at -11.67 ns; it
-  was restructured with a queue per group and a parallel group pick, and now
-  misses by 1.40 ns, on a path from its head ITAG compare through the pick
-  into the queue's shift mux. Every other unit meets 12.5 ns alone. This was
-  the first of two attempts at the clock. The whole block has not been
-  synthesized again since.
-- Area. The block synthesizes to about 400,000 cells, about four times the
-  expected size. The eight EoC buffers (write queue, prefetch and their
-  realignment) take about half of the logic.
-- Synthesis run time. The flow's synthesis step took 39 minutes, nearly all
-  of it in ABC.
-- `make pnr` is not built, so no layout, routing, hold or DRC figure exists.
-  The synthesized netlist has not been simulated (one top-level test, and a
-  start from X in Icarus), and the upset test has not been repeated on it.
-- `make power` is not built: the OpenSTA power figures from a simulation VCD
-  at 1e-6 and 1e-3 are missing. The clock-enabled flop fraction is measured.
-- Coverage counts Verilator's line and branch points, which are coarse (645
-  points for the whole RTL). The test plan's cover points are not yet
-  written as covergroups or cover properties. Two branches of the sequencer
-  are not reached: its timer saturating at 255 cycles and its error count
-  saturating at 7 in one cycle.
-- The sequencer reports at most 7 dropped answers and beats per cycle, so
-  COL_ERRORS undercounts when more than 7 columns misbehave in one cycle.
-- The EoC buffer's write queue relies on the sequencer never writing a
-  region in the cycle after a segment end (the column latency guarantees
-  it). A faster column would let a burst of truncated ends drop a region
-  that fits, flagged and counted.
-- Formal. The EoC buffer's formal check is a bounded proof at depth 9, which
-  ends before a row makes the round trip through the SRAM macro; 64 triggers
-  in flight is reached only by the unbounded proof, not by a cover trace.
-- The top-level testbench does not pass slang, because the design package
-  and the testbench package define some of the same names. Verilator builds
-  it.
-- The scoreboard predicts an overflow cause coarsely (a segment over 500
-  regions or a watermark below 192), and compares each stream against every
-  hit limit written during the test, because format markers do not carry the
-  hit limit.
+- Timing of the whole block. The last whole-block synthesis (before the EoC
+  buffer's area cut and the event builder's head flags) shows a worst setup
+  slack of -75.7 ns at the slow corner (`make synth`). Three unbuffered nets
+  of fanout 522 to 1,025 in the stream assembler give 72 ns of that path,
+  because the flow's synthesis inserts no buffers. Inside that netlist the
+  event builder ends at -37.7 ns, the EoC buffer at -25.8 ns, the registers
+  at -2.95 ns and the sequencer at -0.89 ns, with the same cause. These
+  figures come from an OpenSTA query that is not a make target. The block
+  has not been timed after buffering and placement. Every unit meets 12.5 ns alone
+  at the slow corner (`make unit-timing`); the event builder did so at the
+  second attempt, with registered head flags per queue entry and unary
+  region counts in its walk.
+- Area. The block synthesizes to 535,256 cells (8.27 mm^2, of which 2.24 mm^2 is SRAM) in the last whole-block run, well past the architecture's
+  estimate. The EoC buffers were cut by a third (one buffer from 194,707 to
+  130,627 um^2 of standard cells, with `syn/unit_timing.sh`'s mapping and
+  `stat -liberty`), and their flops are now half of their area.
+- Synthesis run time. The flow's synthesis step takes about 50 minutes on a
+  loaded machine, nearly all of it in ABC.
+- Layout. `make pnr` does not pass yet. Seven of the 14 units are routed with no DRC
+  violation and positive setup and hold slack at both corners. The trigger
+  manager's and the ToT packer's layouts had not finished (the trigger
+  manager's router still had 6,603 violations after its second pass); the
+  sequencer, hit-map encoder, stream assembler, event builder and EoC buffer
+  have not been laid out. The EoC buffer's macro power grid was tried on a
+  one-macro floorplan only. The power controller's gated clock outputs are
+  timed as data outputs when it is laid out alone, and the skid buffer is
+  laid out with its one-bit default type.
+- Netlist simulation and power were last run on a netlist synthesized before
+  the EoC buffer's area cut and the event builder's head flags (535,256
+  cells), and have not been repeated on the current RTL. On that netlist
+  `make netlist-sim` passed: every control output known after reset from X
+  in Icarus, and `top_empty_event`, `top_boundary_63` and `top_upsets` under
+  Verilator. `make power` gave 7.94 mW at 1e-6 and 55.4 mW at 1e-3 (typical
+  corner, 4,000-cycle window, before placement, no clock tree). Only 9 % of
+  the cell pins took their activity from the VCD, because Verilator leaves
+  names that begin with an underscore out of the trace, so most
+  combinational activity is OpenSTA's estimate. Building the netlist model
+  with `--trace-underscore` should close that gap.
+- The netlist upset test forces flops by their synthesized names, so a
+  change of the flow's naming stops its build (it cannot pass silently).
+- Three cover points of the test plan, the overflow truncation causes, are
+  listed in `dv/coverage/exclusions.txt`. Their stimulus runs in
+  `top_eoc_overflow_oldest` and `top_cut_to_tag`, but the cover monitor takes
+  an event's cause when the event is decoded, before the scoreboard predicts
+  overflow at its end-of-test check, so they are not counted.
+- Formal. The EoC buffer's formal check is a bounded proof at depth 9,
+  which ends before a row makes the round trip through the SRAM macro
+  (depth 14 did not finish in 15 minutes). The two-row bound of its write
+  queue rests on an argument, assertions in simulation and bounded proofs
+  at depth 12 and 24. 64 triggers in flight is reached only by the
+  unbounded proof, not by a cover trace.
+- With the lanes running, a 576-region segment does not overflow its
+  buffer, because the builder drains the oldest segment while it is still
+  being written. The specification does not say whether it may, so
+  `top_eoc_overflow_oldest` accepts either outcome, and the EOC_OVERFLOW
+  count is checked against the regions missing from the output rather than
+  predicted.
+- The lane distributor computes its ready from block data that is not reset
+  while its input valid is low. It has no effect on a handshake today.
+- CI time. Instrumented coverage runs are 2.5 to 4 times slower than those
+  of `make test`, and CI with coverage took 46 minutes here on a machine that was also
+  running a synthesis and two layouts.
 - Later work from the requirements is not built: per-region ToT histograms,
   a self-triggered mode, the aggregation input, parity on the EoC buffers, a
   PRBS generator and a fine-time field.
