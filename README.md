@@ -137,7 +137,8 @@ or a weakness found, with its reason. No test is in
   have not been laid out. The EoC buffer's macro power grid was tried on a
   one-macro floorplan only. The power controller's gated clock outputs are
   timed as data outputs when it is laid out alone, and the skid buffer is
-  laid out with its one-bit default type.
+  laid out with its one-bit default type. The registers were laid out before their
+  counter increments were widened to count every column error.
 - Netlist simulation and power were last run on a netlist synthesized before
   the EoC buffer's area cut and the event builder's head flags (535,256
   cells), and have not been repeated on the current RTL. On that netlist
