@@ -7,7 +7,8 @@ RTL_F := rtl/sby_rtl.f
 SIM_F := rtl/sby_sim.f
 VERILATOR := verilator
 # Compiled at -O0: the builds dominate the run time, the runs are short.
-SIM_FLAGS := --binary --assert --timing -j 0 -Wno-fatal --x-assign unique --x-initial unique \
+SIM_JOBS ?= 0
+SIM_FLAGS := --binary --assert --timing -j $(SIM_JOBS) -Wno-fatal --x-assign unique --x-initial unique \
 	-CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler
 

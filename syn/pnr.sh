@@ -84,7 +84,7 @@ run_unit() {
   local logs=${work}/logs/ihp-sg13g2/${design}/base
   local reports=${work}/reports/ihp-sg13g2/${design}/base
   local flow=(make -C "${FLOW_HOME}" DESIGN_CONFIG="${PWD}/syn/pnr_config.mk"
-    WORK_HOME="${work}" SBY_UNIT="${unit}" NUM_CORES=2)
+    WORK_HOME="${work}" SBY_UNIT="${unit}" NUM_CORES=${SBY_PNR_CORES:-2})
   rm -rf "${work}"
   mkdir -p "${work}"
   echo "running" >"${work}/status.txt"

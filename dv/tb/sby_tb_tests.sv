@@ -2286,6 +2286,8 @@ module sby_tb_tests (
     finish_checks();
   endtask
 
+  `include "sby_tb_tests_targets.svh"
+
   // MAIN
   initial begin
     longint limit;
@@ -2338,7 +2340,11 @@ module sby_tb_tests (
       "hit_limit_ccol": test_hit_limit_ccol();
       "counter_clear": test_counter_clear();
       "register_fields": test_register_fields();
-      default: tb_fail("unknown test");
+      default: begin
+        bit found;
+        run_target_test(test_name, found);
+        if (!found) tb_fail("unknown test");
+      end
     endcase
     $display("TEST %s PASS", test_name);
     $finish;
