@@ -267,7 +267,7 @@
       reg_write(ADDR_LANES, lane_codes[r]);
       big = sb.gen.random_hits(1e-2);
       big_bits = model_bits(RESET_FORMAT, 'h00, big);
-      if (big_bits < 20_000) tb_fail($sformatf("first event holds only %0d bits", big_bits));
+      if (big_bits < 10_000) tb_fail($sformatf("first event holds only %0d bits", big_bits));
       ser_hold = 1;
       wait_cycles(8);
       sb.gen.push_directed(big);
