@@ -1,7 +1,13 @@
 // Event builder: entry queues, then admission, hit limit and marks in three pipeline stages.
 module sby_event_builder
   import sby_pkg::*;
-(
+#(
+    // The group count shadows the package value so that a reduced build
+    // keeps the package names.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_GROUPS = sby_pkg::NUM_GROUPS
+    /* verilator lint_on VARHIDDEN */
+) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
     input  logic                                      i_clear,
@@ -92,7 +98,9 @@ module sby_event_builder
     );
   end
 
-  sby_event_select u_select (
+  sby_event_select #(
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_select (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_clear         (i_clear),

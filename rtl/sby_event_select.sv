@@ -1,7 +1,14 @@
 // Event admission and selection of up to four regions per cycle.
 module sby_event_select
   import sby_pkg::*;
-(
+#(
+    // The group count shadows the package value so that a reduced build
+    // keeps the package names.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_GROUPS = sby_pkg::NUM_GROUPS,
+    localparam int unsigned GROUP_W = $clog2(NUM_GROUPS)
+    /* verilator lint_on VARHIDDEN */
+) (
     input  logic                                       i_clk,
     input  logic                                       i_rst_n,
     input  logic                                       i_clear,
@@ -156,7 +163,9 @@ module sby_event_select
 
   assign walk_en[0] = in_flight[0] && !cleared[0];
 
-  sby_event_walk u_walk_head (
+  sby_event_walk #(
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_walk_head (
       .i_enable      (walk_en[0]),
       .i_first_group (group_r),
       .i_usable      ({NUM_GROUPS{1'b1}}),
@@ -235,7 +244,9 @@ module sby_event_select
       (!cleared[0] || cleared[1]);
   assign walk_en[1] = walk_f && !cleared[1];
 
-  sby_event_walk u_walk_next (
+  sby_event_walk #(
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_walk_next (
       .i_enable      (walk_en[1]),
       .i_first_group ('0),
       .i_usable      (~head_front),

@@ -1,7 +1,14 @@
 // Segment decision and region pick of one event over the eight group views.
 module sby_event_walk
   import sby_pkg::*;
-(
+#(
+    // The group count shadows the package value so that a reduced build
+    // keeps the package names.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned NUM_GROUPS = sby_pkg::NUM_GROUPS,
+    localparam int unsigned GROUP_W = $clog2(NUM_GROUPS)
+    /* verilator lint_on VARHIDDEN */
+) (
     input  logic                                           i_enable,
     input  logic       [   GROUP_W-1:0]                    i_first_group,
     input  logic       [NUM_GROUPS-1:0]                    i_usable,
