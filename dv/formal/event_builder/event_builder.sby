@@ -1,0 +1,42 @@
+[tasks]
+queue
+order
+once
+progress
+cover
+
+[options]
+queue: mode prove
+queue: depth 3
+order: mode bmc
+order: depth 9
+once: mode bmc
+once: depth 9
+progress: mode bmc
+progress: depth 14
+cover: mode cover
+cover: depth 9
+
+[engines]
+queue: smtbmc yices
+order: abc bmc3
+once: abc bmc3
+progress: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+queue: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_queue.sv fv_event_queue.sv --top fv_event_queue
+queue: prep -top fv_event_queue
+order: read_slang -D SYNTHESIS -D FORMAL -D FV_ORDER sby_pkg.sv sby_event_walk.sv sby_event_select.sv fv_event_select.sv --top fv_event_select
+once: read_slang -D SYNTHESIS -D FORMAL -D FV_ONCE -G WINDOW=2 sby_pkg.sv sby_event_walk.sv sby_event_select.sv fv_event_select.sv --top fv_event_select
+progress: read_slang -D SYNTHESIS -D FORMAL -D FV_PROGRESS sby_pkg.sv sby_event_walk.sv sby_event_select.sv fv_event_select.sv --top fv_event_select
+cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_walk.sv sby_event_select.sv fv_event_select.sv --top fv_event_select
+~queue: prep -top fv_event_select
+
+[files]
+../../../rtl/sby_pkg.sv
+../../../rtl/sby_event_queue.sv
+../../../rtl/sby_event_walk.sv
+../../../rtl/sby_event_select.sv
+fv_event_select.sv
+fv_event_queue.sv
