@@ -312,7 +312,7 @@ module sby_event_builder
           out_itag = out_itag + itagl_t'(1);
           if (sel_beat.slot[k].stream_end) begin
             out_stream_open = 1'b0;
-            stream_closed = 1'b1;
+            stream_closed   = 1'b1;
           end
         end
       end
@@ -345,7 +345,7 @@ module sby_event_builder
   // WATCHED ENTRY
   // One region at a time is followed from its pop out of the EoC buffer to
   // the select output, where it must appear once before its event ends.
-  int pick_group;
+  int   pick_group;
   logic pick;
 
   always_comb begin
@@ -366,8 +366,7 @@ module sby_event_builder
     end else if (!watch_r || watch_done) begin
       watch_r <= pick;
       watch_itag_r <= i_ent[pick_group][0].itag;
-      watch_ccol_r <= CCOL_W'(pick_group * CCOL_PER_GROUP + 1) +
-          CCOL_W'(i_ent[pick_group][0].gcol);
+      watch_ccol_r <= CCOL_W'(pick_group * CCOL_PER_GROUP + 1) + CCOL_W'(i_ent[pick_group][0].gcol);
       watch_qrow_r <= i_ent[pick_group][0].qrow;
       seen_r <= '0;
     end else begin

@@ -133,15 +133,16 @@ module sby_event_limit
     beat_nxt.fmt = i_beat.fmt;
     seg_last_nxt = '0;
     limit_trunc_nxt = '0;
+    // A slot only moves down, so routes from below p are left out
     for (int p = 0; p < BEAT_SLOTS; p++) begin
-      for (int k = 0; k < BEAT_SLOTS; k++) begin
+      for (int k = p; k < BEAT_SLOTS; k++) begin
         if (keep[k] && (position[k] == POS_W'(p))) begin
           beat_nxt.slot[p] = limited[k];
           seg_last_nxt[p] = i_seg_last[k];
           limit_trunc_nxt[p] = limited[k].ev_end && over[k];
         end
       end
-      for (int k = 0; k < BEAT_SLOTS; k++) begin
+      for (int k = p + 1; k < BEAT_SLOTS; k++) begin
         if (!keep[k] && limited[k].valid && limited[k].ev_end && anchor[k] &&
             (position[k] == POS_W'(p + 1))) begin
           beat_nxt.slot[p].ev_end = 1'b1;

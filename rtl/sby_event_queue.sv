@@ -91,7 +91,9 @@ module sby_event_queue
 
   // SHIFT
   // The next queue is formed for every pop count first, so the select's
-  // pop, which arrives last, only drives the final mux.
+  // pop, which arrives last, only drives the final mux. A place at or past
+  // the new count is never read, so it takes the last view entry and the
+  // view pop is not compared.
   sby_entry_t [EOC_VIEW:0][QUEUE_DEPTH-1:0] shifted;
   logic [EOC_VIEW:0][QUEUE_DEPTH-1:0][NEAR_W-1:0] shifted_near;
   logic [EOC_VIEW:0] pop_is;
@@ -101,14 +103,14 @@ module sby_event_queue
   always_comb begin
     for (int p = 0; p <= EOC_VIEW; p++) begin
       for (int k = 0; k < QUEUE_DEPTH; k++) begin
-        shifted[p][k] = ent_r[k];
-        shifted_near[p][k] = held_near[k];
+        shifted[p][k] = i_view[EOC_VIEW-1];
+        shifted_near[p][k] = view_near[EOC_VIEW-1];
         if (k + p < int'(count_r)) begin
           shifted[p][k] = ent_r[(k+p)%QUEUE_DEPTH];
           shifted_near[p][k] = held_near[(k+p)%QUEUE_DEPTH];
         end else begin
-          for (int j = 0; j < EOC_VIEW; j++) begin
-            if ((k + p == int'(count_r) + j) && (j < int'(o_view_pop))) begin
+          for (int j = 0; j < EOC_VIEW - 1; j++) begin
+            if (k + p == int'(count_r) + j) begin
               shifted[p][k] = i_view[j];
               shifted_near[p][k] = view_near[j];
             end
@@ -210,15 +212,19 @@ module sby_event_queue
   // Flags of empty entries follow the head, which a reset moves without a
   // step, so only held entries are checked
   logic [QUEUE_DEPTH-1:0] held;
+  logic [QUEUE_DEPTH-1:0] held_kept;
 
   always_comb begin
-    for (int k = 0; k < QUEUE_DEPTH; k++) held[k] = QUEUE_CNT_W'(k) < count_r;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      held[k] = QUEUE_CNT_W'(k) < count_r;
+      held_kept[k] = !held[k] || (ent_nxt[k] == ent_r[k]);
+    end
   end
 
   a_clock_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_clk_req |->
-      ((count_nxt == count_r) && (ent_nxt == ent_r) &&
+      ((count_nxt == count_r) && (&held_kept) &&
        (((at_head_nxt ^ at_head_r) & held) == '0) && (((at_next_nxt ^ at_next_r) & held) == '0)));
 `endif
 
