@@ -79,6 +79,18 @@ module sby_tb_tests (
     end
   endtask
 
+  // The next trigger's column stalls as the matrix model's stall knobs say
+  task automatic send_stalled_trigger(sby_tb_stall_e kind, int ccol, int cycles,
+                                      sby_tb_hit_set hits, int tag, output int index);
+    index = sb.accepted.size();
+    stall_kind = kind;
+    stall_use = index;
+    stall_ccol = ccol;
+    stall_cycles = cycles;
+    sb.gen.push_directed(hits);
+    send_trigger(tag);
+  endtask
+
   function automatic sby_tb_hit_set region_set(int ccol, int first_qrow, int count, int step = 1);
     sby_tb_hit_set hits = new();
     for (int q = 0; q < count; q++)
@@ -560,13 +572,7 @@ module sby_tb_tests (
     merge(hits, region_set(12, 0, 2, 5));
     merge(hits, region_set(30, 100, 2));
     hits.to_regions(regions_a);
-    event_a = sb.accepted.size();
-    stall_kind = STALL_BEAT;
-    stall_use = event_a;
-    stall_ccol = 10;
-    stall_cycles = 100;
-    sb.gen.push_directed(hits);
-    send_trigger('hA0);
+    send_stalled_trigger(STALL_BEAT, 10, 100, hits, 'hA0, event_a);
     wait_cycles(400);
     drain();
     reg_expect(ADDR_COL_TIMEOUTS, 1, "COL_TIMEOUTS after a beat stall");
@@ -581,24 +587,13 @@ module sby_tb_tests (
     hits = region_set(30, 20, 4);
     merge(hits, region_set(31, 7, 2));
     hits.to_regions(regions_b);
-    event_b = sb.accepted.size();
-    stall_kind = STALL_STATUS;
-    stall_use = event_b;
-    stall_ccol = 30;
-    stall_cycles = 80;
-    sb.gen.push_directed(hits);
-    send_trigger('hB0);
+    send_stalled_trigger(STALL_STATUS, 30, 80, hits, 'hB0, event_b);
     wait_cycles(300);
     drain();
     reg_expect(ADDR_COL_TIMEOUTS, 2, "COL_TIMEOUTS after a status stall");
 
     // Late status answer within the timeout
-    event_c = sb.accepted.size();
-    stall_use = event_c;
-    stall_ccol = 20;
-    stall_cycles = 20;
-    sb.gen.push_directed(region_set(20, 60, 3));
-    send_trigger('hC0);
+    send_stalled_trigger(STALL_STATUS, 20, 20, region_set(20, 60, 3), 'hC0, event_c);
     wait_cycles(200);
     stall_kind = STALL_NONE;
     send_triggers(20, 3, 40);
@@ -1639,20 +1634,16 @@ module sby_tb_tests (
                                output longint reference, output longint aborted);
     sby_tb_hit_set hits;
     longint previous_abort;
+    int cycles;
     hits = region_set(10, 20, 6);
     merge(hits, region_set(11, 5, 3));
     merge(hits, region_set(30, 100, 2));
-    index = sb.accepted.size();
     previous_abort = abort_cycle[9];
-    stall_kind = kind;
-    stall_use = index;
-    stall_ccol = 10;
     case (kind)
-      STALL_STATUS, STALL_FIRST_BEAT: stall_cycles = gap - 2;
-      default: stall_cycles = gap - 1;
+      STALL_STATUS, STALL_FIRST_BEAT: cycles = gap - 2;
+      default: cycles = gap - 1;
     endcase
-    sb.gen.push_directed(hits);
-    send_trigger('h60 + index);
+    send_stalled_trigger(kind, 10, cycles, hits, 'h60 + sb.accepted.size(), index);
     wait_cycles(2 * gap + 50);
     drain();
     stall_kind = STALL_NONE;
@@ -1879,13 +1870,7 @@ module sby_tb_tests (
     merge(hits, region_set(21, 12, 2));
     merge(hits, region_set(40, 150, 2));
     hits.to_regions(injected[1]);
-    index[1] = sb.accepted.size();
-    stall_kind = STALL_STATUS;
-    stall_use = index[1];
-    stall_ccol = 20;
-    stall_cycles = 90;
-    sb.gen.push_directed(hits);
-    send_trigger('h92);
+    send_stalled_trigger(STALL_STATUS, 20, 90, hits, 'h92, index[1]);
     wait_cycles(300);
     drain();
     counter_delta(ADDR_COL_ERRORS, error_count, errors[1]);
@@ -1896,13 +1881,7 @@ module sby_tb_tests (
     merge(hits, region_set(14, 60, 5, 3));
     merge(hits, region_set(40, 10, 2));
     hits.to_regions(injected[2]);
-    index[2] = sb.accepted.size();
-    stall_kind = STALL_BEAT;
-    stall_use = index[2];
-    stall_ccol = 14;
-    stall_cycles = 100;
-    sb.gen.push_directed(hits);
-    send_trigger('h93);
+    send_stalled_trigger(STALL_BEAT, 14, 100, hits, 'h93, index[2]);
     wait_cycles(400);
     drain();
     stall_kind = STALL_NONE;
@@ -2058,13 +2037,7 @@ module sby_tb_tests (
     reg_write(ADDR_LANES, 2);
 
     // The only column with hits holds its status answer past the timeout
-    index[0] = sb.accepted.size();
-    stall_kind = STALL_STATUS;
-    stall_use = index[0];
-    stall_ccol = 17;
-    stall_cycles = 80;
-    sb.gen.push_directed(region_set(17, 33, 3));
-    send_trigger('hA1);
+    send_stalled_trigger(STALL_STATUS, 17, 80, region_set(17, 33, 3), 'hA1, index[0]);
     wait_cycles(300);
     drain();
     stall_kind = STALL_NONE;
@@ -2186,6 +2159,7 @@ module sby_tb_tests (
   task automatic test_counter_clear();
     sby_tb_hit_set hits;
     int data;
+    int index;
 
     // TRIG_REFUSED
     ser_hold = 1;
@@ -2200,12 +2174,7 @@ module sby_tb_tests (
     write_expect(ADDR_TRIG_REFUSED, 'h0007, 0);
 
     // COL_TIMEOUTS
-    stall_kind = STALL_STATUS;
-    stall_use = sb.accepted.size();
-    stall_ccol = 33;
-    stall_cycles = 60;
-    sb.gen.push_directed(region_set(33, 3, 2));
-    send_trigger('hC1);
+    send_stalled_trigger(STALL_STATUS, 33, 60, region_set(33, 3, 2), 'hC1, index);
     wait_cycles(200);
     drain();
     stall_kind = STALL_NONE;
