@@ -320,7 +320,8 @@ Streams, events and regions
    * - ``truncation_cg.cause_x_marker``
      - overflow, timeout, column error, hit limit and clear, with the marker
        after the tag or after a region
-     - every truncated event, once per predicted cause
+     - every truncated event once the scoreboard has checked its stream,
+       once per predicted cause
    * - ``regions_cg.mode_x_hits``
      - 1, 2 to 15 and 16 hit pixels, plain and tree
      - every decoded region
@@ -401,13 +402,7 @@ Points not yet reached
 ----------------------
 
 The points below were the last to be reached, each by a directed test
-written for it. Three are still listed in ``dv/coverage/exclusions.txt``:
-``truncation_cg.cause.overflow`` and the two overflow crosses of
-``truncation_cg.cause_x_marker``. Their stimulus runs in
-``top_eoc_overflow_oldest`` and ``top_cut_to_tag`` and the events are
-checked there, but the cover takes an event's truncation cause when the
-event is decoded, before the scoreboard predicts an overflow at the end of
-the test, so the events are not counted as cut by overflow.
+written for it.
 
 .. list-table::
    :header-rows: 1

@@ -466,6 +466,7 @@ module sby_tb_cover
   int stream_start[$];
   int readbacks_seen = 0;
   int drops_seen = 0;
+  int truncations_seen = 0;
 
   initial begin
     foreach (last_probe[g]) last_probe[g] = -1000;
@@ -773,20 +774,9 @@ module sby_tb_cover
     int extremes;
     bit [63:0] tot;
     sby_tb_format_t fmt;
-    sby_tb_trigger trig;
     sby_dec_get_event(index, tag, truncated, num_regions, stream, first);
     fmt = format_of_stream(stream);
     events.sample(first != 0, num_regions, truncated != 0);
-
-    // Causes as predicted from the stimulus
-    if (truncated != 0 && index < sb.accepted.size()) begin
-      trig = sb.accepted[index];
-      if (trig.cause_overflow) truncation.sample(CAUSE_OVERFLOW, num_regions == 0);
-      if (trig.cause_late) truncation.sample(CAUSE_TIMEOUT, num_regions == 0);
-      if (trig.cause_column_error) truncation.sample(CAUSE_COLUMN_ERROR, num_regions == 0);
-      if (trig.cause_clear) truncation.sample(CAUSE_CLEAR, num_regions == 0);
-      if (!trig.external_cause()) truncation.sample(CAUSE_HIT_LIMIT, num_regions == 0);
-    end
 
     previous_ccol = 0;
     previous_qrow = -2;
@@ -803,6 +793,16 @@ module sby_tb_cover
     end
   endfunction
 
+  // The scoreboard predicts an overflow only when it checks the stream, so
+  // the causes are taken from its list of checked events, not at decoding.
+  function automatic void sample_truncation(sby_tb_trigger trig, bit after_tag);
+    if (trig.cause_overflow) truncation.sample(CAUSE_OVERFLOW, after_tag);
+    if (trig.cause_late) truncation.sample(CAUSE_TIMEOUT, after_tag);
+    if (trig.cause_column_error) truncation.sample(CAUSE_COLUMN_ERROR, after_tag);
+    if (trig.cause_clear) truncation.sample(CAUSE_CLEAR, after_tag);
+    if (!trig.external_cause()) truncation.sample(CAUSE_HIT_LIMIT, after_tag);
+  endfunction
+
   // Completed streams first, so every event finds its stream's first block
   function automatic void monitor_transactions();
     int num_streams = sby_dec_num_streams();
@@ -814,6 +814,9 @@ module sby_tb_cover
     end
     while (streams_seen < num_streams) sample_stream(streams_seen++);
     while (events_seen < num_events) sample_event(events_seen++);
+    for (; truncations_seen < sb.checked_truncated.size(); truncations_seen++)
+    sample_truncation(sb.checked_truncated[truncations_seen],
+                      sb.checked_after_tag[truncations_seen]);
 
     if (reasm.readback_gap.size() < readbacks_seen) readbacks_seen = 0;
     for (; readbacks_seen < reasm.readback_gap.size(); readbacks_seen++) begin

@@ -57,6 +57,10 @@ class sby_tb_scoreboard;
   longint blocks_checked;
   longint truncated_events;
 
+  // TRUNCATED EVENTS IN CHECK ORDER, KEPT ACROSS EPOCHS FOR THE COVER
+  sby_tb_trigger checked_truncated[$];
+  bit checked_after_tag[$];
+
   function new();
     gen = new();
     reset_epoch();
@@ -388,6 +392,13 @@ class sby_tb_scoreboard;
         end
       end
       truncated_events++;
+
+      // Causes are final here, because predict_overflow has run for the stream
+      if (!trig.truncation_logged) begin
+        checked_truncated.push_back(trig);
+        checked_after_tag.push_back(got.size() == 0);
+        trig.truncation_logged = 1;
+      end
     end
     foreach (got[i]) hits_checked += longint'(popcount16(got[i].hitmap));
     event_truncated.push_back(truncated != 0);

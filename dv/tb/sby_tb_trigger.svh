@@ -13,6 +13,7 @@ class sby_tb_trigger;
   bit cause_late;
   bit cause_overflow;
   bit cause_column_error;
+  bit truncation_logged;  // handed to the cover once
 
   function new(int index, int tag, int itagl, longint cmd_cycle, longint accept_cycle);
     this.index = index;
