@@ -66,6 +66,7 @@ package sby_tb_pkg;
   localparam int LANE_PORTS = 4;
   localparam int EOC_BUFFER_SLOTS = 512;
   localparam int EOC_SHOWN_FREE = 384;  // free slots the watermark can see at most
+  localparam int EOC_GROUP_CAPACITY = 396;  // regions a group holds that the builder has not sent on
   localparam int TRIGGERS_IN_FLIGHT = 64;
 
   localparam byte SYMBOL_IDLE = 8'h6A;

@@ -392,18 +392,70 @@ class sby_tb_scoreboard;
         end
       end
       truncated_events++;
+    end
+    check_overflow_prefix(trig, got, truncated != 0, fmt.tot_en, where);
 
-      // Causes are final here, because predict_overflow has run for the stream
-      if (!trig.truncation_logged) begin
-        checked_truncated.push_back(trig);
-        checked_after_tag.push_back(got.size() == 0);
-        trig.truncation_logged = 1;
-      end
+    // Causes are final here, because predict_overflow has run for the stream
+    if (truncated != 0 && !trig.truncation_logged) begin
+      checked_truncated.push_back(trig);
+      checked_after_tag.push_back(got.size() == 0);
+      trig.truncation_logged = 1;
     end
     foreach (got[i]) hits_checked += longint'(popcount16(got[i].hitmap));
     event_truncated.push_back(truncated != 0);
     event_regions.push_back(got.size());
     events_checked++;
+  endfunction
+
+  // An overflowed segment keeps a prefix of its regions in ccol and qrow
+  // order, and in the exact capacity case the first EOC_GROUP_CAPACITY of them
+  function void check_overflow_prefix(sby_tb_trigger trig, sby_tb_region_t got[$],
+                                      bit truncated, bit tot_en, string where);
+    sby_tb_region_t injected_group[$];
+    sby_tb_region_t got_group[$];
+    int kept;
+    for (int g = 0; g < COLUMN_GROUPS; g++) begin
+      if (!trig.overflow_groups[g] || trig.fault_groups[g]) continue;
+      injected_group.delete();
+      got_group.delete();
+      foreach (trig.regions[i])
+      if ((trig.regions[i].ccol - 1) / GROUP_CCOLS == g) injected_group.push_back(trig.regions[i]);
+      foreach (got[i]) if ((got[i].ccol - 1) / GROUP_CCOLS == g) got_group.push_back(got[i]);
+      foreach (got_group[i])
+      if (i >= injected_group.size() || !same_region(got_group[i], injected_group[i], tot_en))
+        tb_fail($sformatf(
+                "%s: group %0d keeps %s as its region %0d, so its regions are not a prefix of the segment",
+                where,
+                g,
+                region_str(
+                    got_group[i]
+                ),
+                i
+                ));
+      if (!trig.exact_groups[g]) continue;
+      kept = (injected_group.size() > EOC_GROUP_CAPACITY) ? EOC_GROUP_CAPACITY : injected_group.size();
+      if (got_group.size() != kept)
+        tb_fail($sformatf(
+                "%s: group %0d keeps %0d of its %0d regions, the group capacity keeps %0d",
+                where,
+                g,
+                got_group.size(),
+                injected_group.size(),
+                kept
+                ));
+      if (injected_group.size() > EOC_GROUP_CAPACITY && !truncated)
+        tb_fail($sformatf("%s: group %0d overflowed and the event has no marker", where, g));
+    end
+  endfunction
+
+  // The test holds the builder in an older event with no region in the
+  // group, and the group holds nothing else when the segment starts.
+  // Returns the regions the overflow must drop.
+  function int expect_exact_overflow(int ev, int group);
+    sby_tb_trigger trig = accepted[ev];
+    trig.exact_groups[group] = 1;
+    return (trig.group_regions[group] > EOC_GROUP_CAPACITY) ?
+        trig.group_regions[group] - EOC_GROUP_CAPACITY : 0;
   endfunction
 
   // BIT-FOR-BIT COMPARISON WITH THE C ENCODER
@@ -476,7 +528,8 @@ class sby_tb_scoreboard;
   // trigger, and the buffer shows at most EOC_SHOWN_FREE. A group can
   // therefore overflow only with more regions than that in one segment, or
   // with a column larger than the watermark while the regions of the
-  // triggers that may still be in flight exceed it.
+  // triggers that may still be in flight exceed it. Every segment starts a
+  // new row of two slots, so an odd segment is counted one slot larger.
   function void predict_overflow(int ev);
     sby_tb_trigger trig = accepted[ev];
     int watermarks[$];
@@ -488,15 +541,18 @@ class sby_tb_scoreboard;
       if (trig.group_regions[g] > EOC_SHOWN_FREE) begin
         trig.cause_overflow = 1;
         trig.cause_groups[g] = 1;
+        trig.overflow_groups[g] = 1;
         continue;
       end
       if (trig.group_widest[g] <= lowest) continue;
       held = 0;
       for (int i = (ev >= TRIGGERS_IN_FLIGHT) ? ev - TRIGGERS_IN_FLIGHT + 1 : 0; i <= ev; i++)
-      if (event_done[i] >= trig.accept_cycle) held += accepted[i].group_regions[g];
+      if (event_done[i] >= trig.accept_cycle)
+        held += accepted[i].group_regions[g] + accepted[i].group_regions[g] % 2;
       if (held > EOC_SHOWN_FREE) begin
         trig.cause_overflow = 1;
         trig.cause_groups[g] = 1;
+        trig.overflow_groups[g] = 1;
       end
     end
   endfunction

@@ -917,8 +917,9 @@ module sby_tb_tests (
   // OVERFLOW OF THE OLDEST TRIGGER'S SEGMENT
   // At the reset watermark a segment of 384 regions fits. A segment of 576
   // regions in one group, behind held lanes, can overflow because the oldest
-  // trigger never waits. It keeps at least 384 regions with the buffer to
-  // itself, every dropped region is counted, and the other groups are whole.
+  // trigger never waits. It starts in an empty group, so it keeps at least
+  // the group capacity, every dropped region is counted, and the other groups
+  // are whole. How much more the back end takes is not specified.
   task automatic test_eoc_overflow_oldest();
     sby_tb_hit_set hits;
     sby_tb_region_t region;
@@ -960,12 +961,78 @@ module sby_tb_tests (
     end
     $display("576 regions in group 0 behind held lanes: %0d kept, EOC_OVERFLOW %0d, truncated %0d",
              kept, overflows, sb.event_truncated[over_index]);
-    if (kept < EOC_SHOWN_FREE)
-      tb_fail($sformatf("only %0d of 576 regions kept with the buffer to itself", kept));
+    if (kept < EOC_GROUP_CAPACITY)
+      tb_fail($sformatf(
+              "only %0d of 576 regions kept, a group starting empty keeps at least %0d",
+              kept,
+              EOC_GROUP_CAPACITY
+              ));
+    if (overflows > 576 - EOC_GROUP_CAPACITY)
+      tb_fail($sformatf(
+              "EOC_OVERFLOW reads %0d, at most %0d of 576 regions can be dropped",
+              overflows,
+              576 - EOC_GROUP_CAPACITY
+              ));
     if (overflows != 576 - kept)
       tb_fail($sformatf("EOC_OVERFLOW reads %0d, %0d regions were dropped", overflows, 576 - kept));
     if (sb.event_truncated[over_index] != (kept < 576))
       tb_fail("truncation marker does not match the dropped regions");
+    for (int e = over_index + 1; e < sb.accepted.size(); e++)
+      if (sb.event_truncated[e]) tb_fail($sformatf("event %0d after the overflow truncated", e));
+  endtask
+
+  // OVERFLOW BEHIND A HELD BUILDER
+  // The serializers hold the builder in an event of groups 1 and 2 that the
+  // back end cannot take whole, while the next event brings 576 regions to
+  // the empty group 0. This is the exact case of the specified capacity.
+  task automatic test_eoc_overflow_held();
+    sby_tb_hit_set hits;
+    sby_tb_region_t region;
+    int kept = 0;
+    int held_index;
+    int over_index;
+    int dropped;
+    int overflows = 0;
+    int counted;
+
+    // Watermark 0, or the reads of the younger trigger wait for the builder
+    reg_write(ADDR_EOC_WATERMARK, 0);
+    counter_delta(ADDR_EOC_OVERFLOW, overflows, counted);
+    ser_hold = 1;
+    hits = region_set(7, 0, 192);
+    merge(hits, region_set(13, 0, 192));
+    held_index = sb.accepted.size();
+    sb.gen.push_directed(hits);
+    send_trigger('h61);
+    hits = region_set(1, 0, 192);
+    merge(hits, region_set(2, 0, 192));
+    merge(hits, region_set(3, 0, 192));
+    merge(hits, region_set(30, 40, 5));
+    over_index = held_index + 1;
+    sb.gen.push_directed(hits);
+    send_trigger('h62);
+    wait_cmds();
+    if (sb.accepted.size() != over_index + 1) tb_fail("the two triggers were not both accepted");
+    dropped = sb.expect_exact_overflow(over_index, 0);
+    wait_cycles(2500);
+    ser_hold = 0;
+    drain();
+    counter_delta(ADDR_EOC_OVERFLOW, overflows, counted);
+    reg_write(ADDR_EOC_WATERMARK, 192);
+
+    sb.gen.occupancy = 1e-3;
+    send_triggers(10, 3, 30);
+    finish_checks(0);
+    for (int r = 0; r < sb.event_regions[over_index]; r++) begin
+      sby_dec_get_region(over_index, r, region.ccol, region.qrow, region.hitmap, region.tot);
+      if (region.ccol <= GROUP_CCOLS) kept++;
+    end
+    $display("576 regions in group 0 behind a held builder: %0d kept, EOC_OVERFLOW +%0d, %0d predicted",
+             kept, counted, dropped);
+    if (counted != dropped)
+      tb_fail($sformatf("EOC_OVERFLOW counts %0d, the capacity drops %0d regions", counted, dropped));
+    if (!sb.event_truncated[over_index]) tb_fail("event with the overflowed segment has no marker");
+    if (sb.event_truncated[held_index]) tb_fail("event holding the builder is truncated");
     for (int e = over_index + 1; e < sb.accepted.size(); e++)
       if (sb.event_truncated[e]) tb_fail($sformatf("event %0d after the overflow truncated", e));
   endtask
@@ -2301,6 +2368,7 @@ module sby_tb_tests (
       "col_errors_burst": test_col_errors_burst();
       "col_timeout_max": test_col_timeout_max();
       "eoc_overflow_oldest": test_eoc_overflow_oldest();
+      "eoc_overflow_held": test_eoc_overflow_held();
       "reset_first_cycle": test_reset_first_cycle();
       "col_answer_errors": test_col_answer_errors();
       "cmd_cut_read": test_cmd_cut_read();

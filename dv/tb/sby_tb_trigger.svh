@@ -9,6 +9,9 @@ class sby_tb_trigger;
   int group_regions[COLUMN_GROUPS];
   int group_widest[COLUMN_GROUPS];  // regions of the group's fullest column
   bit [COLUMN_GROUPS-1:0] cause_groups;  // segments with a timeout, bus error or overflow
+  bit [COLUMN_GROUPS-1:0] fault_groups;  // segments with a timeout or bus error
+  bit [COLUMN_GROUPS-1:0] overflow_groups;  // segments that may overflow
+  bit [COLUMN_GROUPS-1:0] exact_groups;  // segments set up for the exact capacity case
   bit cause_clear;
   bit cause_late;
   bit cause_overflow;
@@ -40,11 +43,13 @@ class sby_tb_trigger;
   function void late_column(int column);
     cause_late = 1;
     cause_groups[column/GROUP_CCOLS] = 1;
+    fault_groups[column/GROUP_CCOLS] = 1;
   endfunction
 
   function void error_column(int column);
     cause_column_error = 1;
     cause_groups[column/GROUP_CCOLS] = 1;
+    fault_groups[column/GROUP_CCOLS] = 1;
   endfunction
 
   function bit external_cause();
