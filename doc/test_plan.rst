@@ -65,8 +65,8 @@ Features and tests
      - ``top_cmd_errors``, ``top_cmd_cut_read``, ``top_regs`` (saturation)
      - ``command_errors_cg``
    * - Triggers, ITAGs, 64 in flight and refusal
-     - ``top_burst_64``, ``top_refuse_retire``, ``top_reset_mid_traffic``,
-       ``top_col_stall`` (ITAGL reuse)
+     - ``top_burst_64``, ``top_refuse_retire``, ``top_in_flight_held``,
+       ``top_reset_mid_traffic``, ``top_col_stall`` (ITAGL reuse)
      - ``triggers_cg``, ``in_flight_cg``
    * - Register map, clamping, read-only and unmapped addresses
      - ``top_regs``, ``top_register_fields``
@@ -86,13 +86,15 @@ Features and tests
      - ``column_requests_cg``, ``column_answers_cg``, ``column_beats_cg``,
        ``column_events_cg``
    * - Watermark and EoC overflow
-     - ``top_eoc_overflow``, ``unit_eoc_buffer``
+     - ``top_eoc_overflow``, ``top_eoc_overflow_oldest``,
+       ``top_eoc_overflow_held``, ``top_cut_to_tag``, ``unit_eoc_buffer``
      - ``truncation_cg``, ``counters_cg``
    * - Event order, regions, islast and isneighbor
      - every top test, ``unit_event_builder``
      - ``events_cg``, ``regions_cg``
    * - Plain and binary-tree hit maps, ToT on and off
      - ``top_full_region``, ``top_random_occ``, ``top_tree_vs_plain``,
+       ``top_tree_vs_plain_low_occ``, ``top_encoder_rate``,
        ``unit_hitmap_encoder``
      - ``regions_cg``, ``streams_cg``
    * - Streams: events per stream, tags, NS, chip ID, padding
@@ -118,12 +120,43 @@ Features and tests
      - ``top_reset_mid_traffic``, ``top_cmd_errors``, every top test
      - ``resets_cg``, the reset cover properties
    * - Clock gating and upsets
-     - ``top_power_low_occ``, ``top_power_high_occ``, ``top_upsets``
+     - ``top_power_low_occ``, ``top_power_low_occ_four_lanes``,
+       ``top_power_high_occ``, ``top_upsets``
      - none at the ports (``counters_cg`` for SEU_CORRECTED)
 
-The measured targets (empty-event latency, payload utilization, clock-enabled
-flops, tree against plain size) are checked by their tests and reported in
-the README. They are not cover points.
+The measured targets are checked by the tests below and reported in the
+README. They are not cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 30 35
+
+   * - target
+     - tests
+     - the test fails when
+   * - Empty-event latency on an idle chip
+     - ``top_empty_event``
+     - the first block leaves more than 64 cycles after the trigger
+   * - Payload utilization with four lanes at 1e-3
+     - ``top_utilization``
+     - utilization is below 90 % or a hit is lost
+   * - Encoder rate when the lanes do not limit
+     - ``top_encoder_rate``
+     - fewer than 2.0 regions per cycle pass the encoder's input handshake
+       inside ``sby_top``, over a 4,000-cycle window with at least 8 events
+       outstanding, for clusters along phi and along eta
+   * - Clock-enabled flops at 1e-6
+     - ``top_power_low_occ``, ``top_power_low_occ_four_lanes``
+     - more than 15 % of the flops are enabled per cycle on average
+   * - Tree against plain event size
+     - ``top_tree_vs_plain``, ``top_tree_vs_plain_low_occ``
+     - a binary-tree event is larger than the plain one for cluster size 2
+       or more at any occupancy point
+
+``top_encoder_rate`` first checks that the stimulus needs less than 90 % of
+the lanes' payload, so that the lanes do not limit the rate. Because it
+reads the encoder's handshake inside the design, it is not run on the
+netlist.
 
 Corner cases
 ------------
@@ -157,7 +190,7 @@ Corner cases
      - ``top_empty_event`` and most others
      - ``streams_cg.closed_early.early``
    * - 64 triggers in flight and the 65th refused
-     - ``top_burst_64``, ``top_refuse_retire``
+     - ``top_burst_64``, ``top_refuse_retire``, ``top_in_flight_held``
      - ``in_flight_cg.count.full``, ``triggers_cg.decision.refused``
    * - Counter write and increment in one cycle
      - ``top_counter_race``
@@ -166,6 +199,45 @@ Corner cases
      - ``top_reset_mid_traffic``, every top test
      - ``sync_first_after_reset``, ``command_second_after_reset``,
        ``block_first_after_reset``
+
+Full buffers and a full trigger table
+-------------------------------------
+
+These tests fill one group's end-of-column buffer, or the trigger table,
+behind held serializers. The group capacity of the specification (396
+regions) predicts an overflow exactly only while the builder is held in an
+older event with no region in the group, so ``top_eoc_overflow_held`` sets
+up that case. In every test the scoreboard checks that an overflowed
+segment keeps a prefix of its regions in ccol and qrow order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - test
+     - stimulus
+     - expected at the ports
+   * - ``top_eoc_overflow_held``
+     - EOC_WATERMARK 0, serializers held for 2,500 cycles, one event with
+       192 regions in each of ccol 7 and 13, then one with 192 regions in
+       each of ccol 1 to 3 and 5 in ccol 30
+     - the second event keeps ccol 1 and 2 and qrow 0 to 11 of ccol 3, its
+       ccol 30 regions and the marker, EOC_OVERFLOW counts 180, and the
+       first event is whole
+   * - ``top_eoc_overflow_oldest``
+     - two lanes held for 1,500 cycles, one event with 192 regions in each
+       of ccol 1 to 3 and 5 in ccol 30 (after a 384-region segment that
+       must stay whole)
+     - at least 396 regions of group 0 are kept, EOC_OVERFLOW counts at
+       most 180 and exactly the regions missing, the marker is present
+       exactly when one is missing, and ccol 30 is whole
+   * - ``top_in_flight_held``
+     - one lane, then four, serializers held behind an event of more than
+       10,000 bits, 64 triggers back to back, a 65th at once and a 66th
+       1,000 cycles later
+     - both extra triggers are refused, IN_FLIGHT reads 64 while held,
+       TRIG_ACCEPTED counts 64 and TRIG_REFUSED 2 per round, and after
+       release every event leaves in trigger order
 
 Command port and triggers
 -------------------------
