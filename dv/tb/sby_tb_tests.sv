@@ -79,6 +79,18 @@ module sby_tb_tests (
     end
   endtask
 
+  // The next trigger's column stalls as the matrix model's stall knobs say
+  task automatic send_stalled_trigger(sby_tb_stall_e kind, int ccol, int cycles,
+                                      sby_tb_hit_set hits, int tag, output int index);
+    index = sb.accepted.size();
+    stall_kind = kind;
+    stall_use = index;
+    stall_ccol = ccol;
+    stall_cycles = cycles;
+    sb.gen.push_directed(hits);
+    send_trigger(tag);
+  endtask
+
   function automatic sby_tb_hit_set region_set(int ccol, int first_qrow, int count, int step = 1);
     sby_tb_hit_set hits = new();
     for (int q = 0; q < count; q++)
@@ -560,13 +572,7 @@ module sby_tb_tests (
     merge(hits, region_set(12, 0, 2, 5));
     merge(hits, region_set(30, 100, 2));
     hits.to_regions(regions_a);
-    event_a = sb.accepted.size();
-    stall_kind = STALL_BEAT;
-    stall_use = event_a;
-    stall_ccol = 10;
-    stall_cycles = 100;
-    sb.gen.push_directed(hits);
-    send_trigger('hA0);
+    send_stalled_trigger(STALL_BEAT, 10, 100, hits, 'hA0, event_a);
     wait_cycles(400);
     drain();
     reg_expect(ADDR_COL_TIMEOUTS, 1, "COL_TIMEOUTS after a beat stall");
@@ -581,24 +587,13 @@ module sby_tb_tests (
     hits = region_set(30, 20, 4);
     merge(hits, region_set(31, 7, 2));
     hits.to_regions(regions_b);
-    event_b = sb.accepted.size();
-    stall_kind = STALL_STATUS;
-    stall_use = event_b;
-    stall_ccol = 30;
-    stall_cycles = 80;
-    sb.gen.push_directed(hits);
-    send_trigger('hB0);
+    send_stalled_trigger(STALL_STATUS, 30, 80, hits, 'hB0, event_b);
     wait_cycles(300);
     drain();
     reg_expect(ADDR_COL_TIMEOUTS, 2, "COL_TIMEOUTS after a status stall");
 
     // Late status answer within the timeout
-    event_c = sb.accepted.size();
-    stall_use = event_c;
-    stall_ccol = 20;
-    stall_cycles = 20;
-    sb.gen.push_directed(region_set(20, 60, 3));
-    send_trigger('hC0);
+    send_stalled_trigger(STALL_STATUS, 20, 20, region_set(20, 60, 3), 'hC0, event_c);
     wait_cycles(200);
     stall_kind = STALL_NONE;
     send_triggers(20, 3, 40);
@@ -922,8 +917,9 @@ module sby_tb_tests (
   // OVERFLOW OF THE OLDEST TRIGGER'S SEGMENT
   // At the reset watermark a segment of 384 regions fits. A segment of 576
   // regions in one group, behind held lanes, can overflow because the oldest
-  // trigger never waits. It keeps at least 384 regions with the buffer to
-  // itself, every dropped region is counted, and the other groups are whole.
+  // trigger never waits. It starts in an empty group, so it keeps at least
+  // the group capacity, every dropped region is counted, and the other groups
+  // are whole. How much more the back end takes is not specified.
   task automatic test_eoc_overflow_oldest();
     sby_tb_hit_set hits;
     sby_tb_region_t region;
@@ -965,12 +961,78 @@ module sby_tb_tests (
     end
     $display("576 regions in group 0 behind held lanes: %0d kept, EOC_OVERFLOW %0d, truncated %0d",
              kept, overflows, sb.event_truncated[over_index]);
-    if (kept < EOC_SHOWN_FREE)
-      tb_fail($sformatf("only %0d of 576 regions kept with the buffer to itself", kept));
+    if (kept < EOC_GROUP_CAPACITY)
+      tb_fail($sformatf(
+              "only %0d of 576 regions kept, a group starting empty keeps at least %0d",
+              kept,
+              EOC_GROUP_CAPACITY
+              ));
+    if (overflows > 576 - EOC_GROUP_CAPACITY)
+      tb_fail($sformatf(
+              "EOC_OVERFLOW reads %0d, at most %0d of 576 regions can be dropped",
+              overflows,
+              576 - EOC_GROUP_CAPACITY
+              ));
     if (overflows != 576 - kept)
       tb_fail($sformatf("EOC_OVERFLOW reads %0d, %0d regions were dropped", overflows, 576 - kept));
     if (sb.event_truncated[over_index] != (kept < 576))
       tb_fail("truncation marker does not match the dropped regions");
+    for (int e = over_index + 1; e < sb.accepted.size(); e++)
+      if (sb.event_truncated[e]) tb_fail($sformatf("event %0d after the overflow truncated", e));
+  endtask
+
+  // OVERFLOW BEHIND A HELD BUILDER
+  // The serializers hold the builder in an event of groups 1 and 2 that the
+  // back end cannot take whole, while the next event brings 576 regions to
+  // the empty group 0. This is the exact case of the specified capacity.
+  task automatic test_eoc_overflow_held();
+    sby_tb_hit_set hits;
+    sby_tb_region_t region;
+    int kept = 0;
+    int held_index;
+    int over_index;
+    int dropped;
+    int overflows = 0;
+    int counted;
+
+    // Watermark 0, or the reads of the younger trigger wait for the builder
+    reg_write(ADDR_EOC_WATERMARK, 0);
+    counter_delta(ADDR_EOC_OVERFLOW, overflows, counted);
+    ser_hold = 1;
+    hits = region_set(7, 0, 192);
+    merge(hits, region_set(13, 0, 192));
+    held_index = sb.accepted.size();
+    sb.gen.push_directed(hits);
+    send_trigger('h61);
+    hits = region_set(1, 0, 192);
+    merge(hits, region_set(2, 0, 192));
+    merge(hits, region_set(3, 0, 192));
+    merge(hits, region_set(30, 40, 5));
+    over_index = held_index + 1;
+    sb.gen.push_directed(hits);
+    send_trigger('h62);
+    wait_cmds();
+    if (sb.accepted.size() != over_index + 1) tb_fail("the two triggers were not both accepted");
+    dropped = sb.expect_exact_overflow(over_index, 0);
+    wait_cycles(2500);
+    ser_hold = 0;
+    drain();
+    counter_delta(ADDR_EOC_OVERFLOW, overflows, counted);
+    reg_write(ADDR_EOC_WATERMARK, 192);
+
+    sb.gen.occupancy = 1e-3;
+    send_triggers(10, 3, 30);
+    finish_checks(0);
+    for (int r = 0; r < sb.event_regions[over_index]; r++) begin
+      sby_dec_get_region(over_index, r, region.ccol, region.qrow, region.hitmap, region.tot);
+      if (region.ccol <= GROUP_CCOLS) kept++;
+    end
+    $display("576 regions in group 0 behind a held builder: %0d kept, EOC_OVERFLOW +%0d, %0d predicted",
+             kept, counted, dropped);
+    if (counted != dropped)
+      tb_fail($sformatf("EOC_OVERFLOW counts %0d, the capacity drops %0d regions", counted, dropped));
+    if (!sb.event_truncated[over_index]) tb_fail("event with the overflowed segment has no marker");
+    if (sb.event_truncated[held_index]) tb_fail("event holding the builder is truncated");
     for (int e = over_index + 1; e < sb.accepted.size(); e++)
       if (sb.event_truncated[e]) tb_fail($sformatf("event %0d after the overflow truncated", e));
   endtask
@@ -1639,20 +1701,16 @@ module sby_tb_tests (
                                output longint reference, output longint aborted);
     sby_tb_hit_set hits;
     longint previous_abort;
+    int cycles;
     hits = region_set(10, 20, 6);
     merge(hits, region_set(11, 5, 3));
     merge(hits, region_set(30, 100, 2));
-    index = sb.accepted.size();
     previous_abort = abort_cycle[9];
-    stall_kind = kind;
-    stall_use = index;
-    stall_ccol = 10;
     case (kind)
-      STALL_STATUS, STALL_FIRST_BEAT: stall_cycles = gap - 2;
-      default: stall_cycles = gap - 1;
+      STALL_STATUS, STALL_FIRST_BEAT: cycles = gap - 2;
+      default: cycles = gap - 1;
     endcase
-    sb.gen.push_directed(hits);
-    send_trigger('h60 + index);
+    send_stalled_trigger(kind, 10, cycles, hits, 'h60 + sb.accepted.size(), index);
     wait_cycles(2 * gap + 50);
     drain();
     stall_kind = STALL_NONE;
@@ -1879,13 +1937,7 @@ module sby_tb_tests (
     merge(hits, region_set(21, 12, 2));
     merge(hits, region_set(40, 150, 2));
     hits.to_regions(injected[1]);
-    index[1] = sb.accepted.size();
-    stall_kind = STALL_STATUS;
-    stall_use = index[1];
-    stall_ccol = 20;
-    stall_cycles = 90;
-    sb.gen.push_directed(hits);
-    send_trigger('h92);
+    send_stalled_trigger(STALL_STATUS, 20, 90, hits, 'h92, index[1]);
     wait_cycles(300);
     drain();
     counter_delta(ADDR_COL_ERRORS, error_count, errors[1]);
@@ -1896,13 +1948,7 @@ module sby_tb_tests (
     merge(hits, region_set(14, 60, 5, 3));
     merge(hits, region_set(40, 10, 2));
     hits.to_regions(injected[2]);
-    index[2] = sb.accepted.size();
-    stall_kind = STALL_BEAT;
-    stall_use = index[2];
-    stall_ccol = 14;
-    stall_cycles = 100;
-    sb.gen.push_directed(hits);
-    send_trigger('h93);
+    send_stalled_trigger(STALL_BEAT, 14, 100, hits, 'h93, index[2]);
     wait_cycles(400);
     drain();
     stall_kind = STALL_NONE;
@@ -2058,13 +2104,7 @@ module sby_tb_tests (
     reg_write(ADDR_LANES, 2);
 
     // The only column with hits holds its status answer past the timeout
-    index[0] = sb.accepted.size();
-    stall_kind = STALL_STATUS;
-    stall_use = index[0];
-    stall_ccol = 17;
-    stall_cycles = 80;
-    sb.gen.push_directed(region_set(17, 33, 3));
-    send_trigger('hA1);
+    send_stalled_trigger(STALL_STATUS, 17, 80, region_set(17, 33, 3), 'hA1, index[0]);
     wait_cycles(300);
     drain();
     stall_kind = STALL_NONE;
@@ -2186,6 +2226,7 @@ module sby_tb_tests (
   task automatic test_counter_clear();
     sby_tb_hit_set hits;
     int data;
+    int index;
 
     // TRIG_REFUSED
     ser_hold = 1;
@@ -2200,12 +2241,7 @@ module sby_tb_tests (
     write_expect(ADDR_TRIG_REFUSED, 'h0007, 0);
 
     // COL_TIMEOUTS
-    stall_kind = STALL_STATUS;
-    stall_use = sb.accepted.size();
-    stall_ccol = 33;
-    stall_cycles = 60;
-    sb.gen.push_directed(region_set(33, 3, 2));
-    send_trigger('hC1);
+    send_stalled_trigger(STALL_STATUS, 33, 60, region_set(33, 3, 2), 'hC1, index);
     wait_cycles(200);
     drain();
     stall_kind = STALL_NONE;
@@ -2332,6 +2368,7 @@ module sby_tb_tests (
       "col_errors_burst": test_col_errors_burst();
       "col_timeout_max": test_col_timeout_max();
       "eoc_overflow_oldest": test_eoc_overflow_oldest();
+      "eoc_overflow_held": test_eoc_overflow_held();
       "reset_first_cycle": test_reset_first_cycle();
       "col_answer_errors": test_col_answer_errors();
       "cmd_cut_read": test_cmd_cut_read();
