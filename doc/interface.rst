@@ -268,9 +268,9 @@ slots, but shows at most 384 free, because it keeps 64 rows back so that the
 end and truncation flags of every trigger in flight always fit. A watermark
 above 384 therefore lets only the oldest trigger's readout start. The wait
 never applies to the oldest trigger in flight. A column never answers a
-request faster than the nominal two cycles. Regions that reach a
-full buffer are dropped, ``EOC_OVERFLOW`` counts each, and the segment is
-flagged truncated.
+request faster than the nominal two cycles. Regions that reach a full group
+are dropped as described under "End-of-column overflow" in the section on
+events, streams and truncation.
 
 Lanes
 -----
@@ -494,7 +494,7 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
    * - 0x12
      - EOC_OVERFLOW
      - counter
-     - regions dropped by a full end-of-column buffer
+     - regions dropped by end-of-column overflow
      - 0
    * - 0x13
      - COL_TIMEOUTS
@@ -575,6 +575,40 @@ in stream order. The first region that would bring the count above L, and
 every later region of that event, are dropped, the event carries the
 truncation marker and ``HIT_LIMIT_TRUNC`` counts one. islast and isneighbor
 are derived after the limit, from the surviving regions.
+
+End-of-column overflow. Each group keeps the regions of its segments in
+arrival order until the event builder sends them on. The builder may send
+the regions of a segment that is still being read out, so a segment longer
+than the group's capacity is kept whole when the back end keeps pace. The
+rules are:
+
+* A region that arrives when its group is full is dropped.
+* Every later region of the same segment is dropped too, even if room has
+  been freed in the meantime. The segment therefore keeps a prefix of its
+  regions in arrival order, which is ccol and then qrow order.
+* The event of that segment carries the truncation marker. Its other groups
+  are not affected, and neither is the next segment of the same group.
+* ``EOC_OVERFLOW`` counts one for every dropped region.
+
+Note that only an overflow drops the rest of a segment. A column timeout or
+a dropped beat flags the segment, and its other regions are kept.
+
+Capacity. A group holds at most 396 regions that the builder has not sent
+on. The figure is exact for one long segment under this condition: when the
+segment's first region arrives, the group holds nothing of any other
+trigger, and until the segment ends the builder is held in an older event
+that has no region in this group (for example, serializers not ready and an
+older event far larger than the back end can hold). The group then keeps
+exactly the first 396 regions of the segment and drops every later one. If
+the group holds nothing of any other trigger at the segment's start, the
+segment keeps at least 396 regions, whatever the builder does. Every segment
+starts a new row of two regions in the buffer, so a group holding many short
+segments is full with fewer regions.
+
+Because an older trigger is in flight in that case, the watermark applies to
+the segment's column reads. The group overflows only if ``EOC_WATERMARK`` is
+low enough to let the reads start (0 always does), and otherwise it waits for
+the builder.
 
 Truncation causes. An event carries the marker for exactly these causes: a
 column timeout or a dropped beat in its readout, an end-of-column overflow,

@@ -66,6 +66,8 @@ module sby_eoc_buffer
   logic held_trunc_nxt;
   logic seg_lost_r;
   logic seg_lost_nxt;
+  logic seg_cut_r;  // segment has lost a region to overflow
+  logic seg_cut_nxt;
 
   row_t [QUEUE_DEPTH-1:0] queue_row_r;
   row_t [QUEUE_DEPTH-1:0] queue_row_nxt;
@@ -153,7 +155,9 @@ module sby_eoc_buffer
 
   // Only a lack of SRAM rows refuses a region. The queue takes one row per
   // cycle and a full queue wins the port, so queue room is never checked.
-  assign accept = write && i_wr.has_region && space_ok;
+  // Once a segment has lost a region, its later regions are dropped even if
+  // rows have been freed since, so a truncated segment keeps a prefix.
+  assign accept = write && i_wr.has_region && space_ok && !seg_cut_r;
   assign drop = write && i_wr.has_region && !accept;
   assign trunc = trunc_in || drop;
 
@@ -217,11 +221,14 @@ module sby_eoc_buffer
 
     combine_count_nxt = combine_count_r;
     seg_lost_nxt = seg_lost_r;
+    seg_cut_nxt = seg_cut_r;
     if (i_clear || end_write) begin
       combine_count_nxt = '0;
       seg_lost_nxt = 1'b0;
+      seg_cut_nxt = 1'b0;
     end else if (write) begin
       seg_lost_nxt = trunc;
+      seg_cut_nxt = seg_cut_r || drop;
       if (accept && combine_count_r == COMBINE_CNT_W'(2)) begin
         combine_count_nxt = COMBINE_CNT_W'(1);
       end else if (accept) begin
@@ -409,6 +416,7 @@ module sby_eoc_buffer
       held_region_r <= 1'b0;
       held_trunc_r <= 1'b0;
       seg_lost_r <= 1'b0;
+      seg_cut_r <= 1'b0;
       queue_head_r <= '0;
       queue_tail_r <= '0;
       queue_count_r <= '0;
@@ -426,6 +434,7 @@ module sby_eoc_buffer
       held_region_r <= held_region_nxt;
       held_trunc_r <= held_trunc_nxt;
       seg_lost_r <= seg_lost_nxt;
+      seg_cut_r <= seg_cut_nxt;
       queue_head_r <= queue_head_nxt;
       queue_tail_r <= queue_tail_nxt;
       queue_count_r <= queue_count_nxt;
@@ -488,7 +497,7 @@ module sby_eoc_buffer
   assert property (p_queue_no_underflow);
 
   property p_region_fits;
-    @(posedge i_clk) disable iff (!i_rst_n) drop |-> o_free_slots == '0;
+    @(posedge i_clk) disable iff (!i_rst_n) drop |-> (o_free_slots == '0) || seg_cut_r;
   endproperty
   a_region_fits :
   assert property (p_region_fits);
@@ -595,6 +604,7 @@ module sby_eoc_buffer
     !o_clk_req |-> (combine_count_nxt == combine_count_r) && (combine_slot_nxt == combine_slot_r) &&
         (held_nxt == held_r) && (held_region_nxt == held_region_r) &&
         (held_trunc_nxt == held_trunc_r) && (seg_lost_nxt == seg_lost_r) &&
+        (seg_cut_nxt == seg_cut_r) &&
         (queue_row_nxt == queue_row_r) && (queue_head_nxt == queue_head_r) &&
         (queue_tail_nxt == queue_tail_r) && (queue_count_nxt == queue_count_r) &&
         (wr_addr_nxt == wr_addr_r) && (rd_addr_nxt == rd_addr_r) &&

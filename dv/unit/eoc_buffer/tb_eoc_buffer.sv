@@ -7,6 +7,7 @@ module tb_eoc_buffer;
   localparam int unsigned STARVE_LIMIT = 12;
   localparam int unsigned WINDOW = 56;  // segments in flight, under the 64 ITAGs
   localparam int unsigned ITAGL_VALUES = 1 << ITAGL_W;
+  localparam int unsigned HELD_REGIONS = 2 * (EOC_ROWS - MAX_IN_FLIGHT) + 6;  // rows and prefetch
 
   typedef enum int {
     POP_NONE,
@@ -100,6 +101,9 @@ module tb_eoc_buffer;
   longint popped;
   itagl_t model_commit;
   bit seg_lost;
+  bit seg_cut;  // segment has lost a region, so the rest of it is dropped
+  int seg_arrivals;
+  int seg_first_drop;
   bit seg_has_region;
   longint seg_last_seq;
   bit expect_overflow;
@@ -160,6 +164,9 @@ module tb_eoc_buffer;
     starved_cycles = 0;
     model_commit = start;
     seg_lost = 1'b0;
+    seg_cut = 1'b0;
+    seg_arrivals = 0;
+    seg_first_drop = -1;
     seg_has_region = 1'b0;
     expect_overflow = 1'b0;
     builder_itag = start;
@@ -201,8 +208,11 @@ module tb_eoc_buffer;
     if (act_write) begin
       if (act_wr.itag != model_commit) fail("testbench wrote out of ITAG order");
       if (act_wr.has_region) begin
+        seg_arrivals++;
         if (act_drop) begin
+          if (!seg_cut) seg_first_drop = seg_arrivals - 1;
           seg_lost = 1'b1;
+          seg_cut = 1'b1;
           expect_overflow = 1'b1;
           drops++;
         end else begin
@@ -241,6 +251,8 @@ module tb_eoc_buffer;
         end
         model_commit = model_commit + itagl_t'(1);
         seg_lost = 1'b0;
+        seg_cut = 1'b0;
+        seg_arrivals = 0;
         seg_has_region = 1'b0;
         open_entries = 0;
       end
@@ -386,7 +398,7 @@ module tb_eoc_buffer;
       last_was_end = wr.seg_end;
       act_write = 1'b1;
       act_wr = wr;
-      act_drop = wr.has_region && (free_slots == '0);
+      act_drop = wr.has_region && ((free_slots == '0) || seg_cut);
     end
 
     if (clear_request) begin
@@ -665,6 +677,41 @@ module tb_eoc_buffer;
              flags);
   endtask
 
+  // One segment larger than the buffer from an empty buffer. With no pops it
+  // keeps exactly its first HELD_REGIONS regions. Pops after the first drop
+  // free rows, but the rest of the segment must still be dropped.
+  task automatic test_capacity();
+    longint drops_before;
+    int kept;
+    int lengths[2] = '{HELD_REGIONS + 10, HELD_REGIONS + 40};
+    string pops;
+    foreach (lengths[round]) begin
+      drain();
+      pop_mode = POP_NONE;
+      drops_before = drops;
+      seg_first_drop = -1;
+      pops = (round == 1) ? "after the first drop" : "none";
+      plan_segment(lengths[round], 1'b0, 1'b0, 0);
+      while (plan.size() > 0 && !(round == 1 && seg_first_drop >= 0)) step();
+      if (seg_first_drop != int'(HELD_REGIONS)) begin
+        fail($sformatf("first region dropped is %0d, expected %0d", seg_first_drop, HELD_REGIONS
+             ));
+      end
+      if (round == 1) pop_mode = POP_ALL;
+      wait_plan_done();
+      run(10);
+      kept = lengths[round] - int'(drops - drops_before);
+      if (kept != int'(HELD_REGIONS)) begin
+        fail($sformatf("%0d of %0d regions kept, expected %0d (pops %s)", kept, lengths[round],
+                       HELD_REGIONS, pops));
+      end
+      if (round == 0 && free_slots != '0) fail("full buffer reports free slots");
+      drain();
+      $display("capacity: %0d of %0d regions kept, %0d dropped (pops %s)", kept, lengths[round],
+               drops - drops_before, pops);
+    end
+  endtask
+
   task automatic random_traffic(input int count);
     int regions;
     int choice;
@@ -848,6 +895,7 @@ module tb_eoc_buffer;
     test_throughput();
     test_commit_timing();
     test_overflow();
+    test_capacity();
     test_clear();
     test_reset_in_traffic();
     foreach (seeds[i]) test_random(seeds[i]);
