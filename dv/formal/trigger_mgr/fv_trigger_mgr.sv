@@ -204,6 +204,20 @@ module fv_trigger_mgr
       seu_corrected == SEU_COUNT_W'(upset_r) + SEU_COUNT_W'(pair_upset_r));
 `endif
 
+`ifdef FV_FULL_TABLE
+  // Triggers back to back with no retirement and no upset, so that the
+  // 65th trigger finds all 64 ITAGs in flight.
+  m_full_trigger :
+  assume property (@(posedge i_clk) i_trig_valid);
+  m_full_no_retire :
+  assume property (@(posedge i_clk) i_retire_cnt == '0);
+  m_full_no_upset :
+  assume property (@(posedge i_clk) !upset && !pair_upset);
+
+  c_full_refused :
+  cover property (@(posedge i_clk) live_r && i_rst_n && refused &&
+      in_flight == IN_FLIGHT_W'(MAX_IN_FLIGHT) && expect_alloc_r == itagl_t'(MAX_IN_FLIGHT));
+`else
   c_accept_after_retire :
   cover property (@(posedge i_clk) live_r && upset_r && retire_ptr != '0 && accepted);
   c_two_upsets :
@@ -211,6 +225,7 @@ module fv_trigger_mgr
   c_watch_read :
   cover property (@(posedge i_clk) live_r && watch_live_r && upset_r && watch_tag_r != '0 &&
       i_tag_rd_itag[BEAT_SLOTS-1] == i_watch_itag);
+`endif
 `else
   a_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
