@@ -337,7 +337,10 @@ module sby_col_seq
       read_qrow_r  <= '0;
       read_timer_r <= '0;
       wr_valid_r   <= 1'b0;
-      wr_r         <= '0;
+      wr_r.itag    <= '0;
+      wr_r.has_region <= 1'b0;
+      wr_r.seg_end <= 1'b0;
+      wr_r.seg_trunc <= 1'b0;
     end else begin
       seg_r        <= seg_nxt;
       trig_ptr_r   <= trig_ptr_nxt;
@@ -348,8 +351,19 @@ module sby_col_seq
       read_qrow_r  <= read_qrow_nxt;
       read_timer_r <= read_timer_nxt;
       wr_valid_r   <= wr_valid_nxt;
-      wr_r         <= wr_nxt;
+      wr_r.itag    <= wr_nxt.itag;
+      wr_r.has_region <= wr_nxt.has_region;
+      wr_r.seg_end <= wr_nxt.seg_end;
+      wr_r.seg_trunc <= wr_nxt.seg_trunc;
     end
+  end
+
+  // Region data is qualified by wr_valid_r and needs no reset
+  always_ff @(posedge i_clk) begin
+    wr_r.gcol   <= wr_nxt.gcol;
+    wr_r.qrow   <= wr_nxt.qrow;
+    wr_r.hitmap <= wr_nxt.hitmap;
+    wr_r.tot    <= wr_nxt.tot;
   end
 
   // CLOCK REQUEST

@@ -14,23 +14,21 @@ module sby_tmr_reg #(
   localparam int unsigned COPIES = 3;
 
   logic [COPIES-1:0][WIDTH-1:0] copy_q;
-  logic [COPIES-1:0]            copy_bad;
-  logic [COPIES-1:0]            copy_load;
+  logic                         disagree;
+  logic                         copy_load;
   logic [ WIDTH-1:0]            copy_d;
   logic [ WIDTH-1:0]            vote;
 
   // VOTE
   assign vote = (copy_q[0] & copy_q[1]) | (copy_q[0] & copy_q[2]) | (copy_q[1] & copy_q[2]);
 
-  for (genvar k = 0; k < COPIES; k++) begin : g_bad
-    assign copy_bad[k]  = copy_q[k] != vote;
-    assign copy_load[k] = i_we || copy_bad[k];
-  end
-
-  // A write loads all copies and so also repairs a bad one.
+  // All copies load on a disagreement, because loading the vote into a copy
+  // that already holds it changes nothing. A write repairs a bad copy too.
+  assign disagree   = (copy_q[0] != copy_q[1]) || (copy_q[0] != copy_q[2]);
+  assign copy_load  = i_we || disagree;
   assign copy_d     = i_we ? i_wd : vote;
   assign o_q        = vote;
-  assign o_disagree = |copy_bad;
+  assign o_disagree = disagree;
 
   // COPIES
   sby_tmr_copy #(
@@ -39,7 +37,7 @@ module sby_tmr_reg #(
   ) u_copy0 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_load (copy_load[0]),
+      .i_load (copy_load),
       .i_d    (copy_d),
       .o_q    (copy_q[0])
   );
@@ -50,7 +48,7 @@ module sby_tmr_reg #(
   ) u_copy1 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_load (copy_load[1]),
+      .i_load (copy_load),
       .i_d    (copy_d),
       .o_q    (copy_q[1])
   );
@@ -61,7 +59,7 @@ module sby_tmr_reg #(
   ) u_copy2 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_load (copy_load[2]),
+      .i_load (copy_load),
       .i_d    (copy_d),
       .o_q    (copy_q[2])
   );
