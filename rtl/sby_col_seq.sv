@@ -328,33 +328,33 @@ module sby_col_seq
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seg_r        <= '0;
-      trig_ptr_r   <= '0;
-      probe_ptr_r  <= '0;
-      read_open_r  <= 1'b0;
-      read_col_r   <= '0;
-      read_seen_r  <= 1'b0;
-      read_qrow_r  <= '0;
-      read_timer_r <= '0;
-      wr_valid_r   <= 1'b0;
-      wr_r.itag    <= '0;
+      seg_r           <= '0;
+      trig_ptr_r      <= '0;
+      probe_ptr_r     <= '0;
+      read_open_r     <= 1'b0;
+      read_col_r      <= '0;
+      read_seen_r     <= 1'b0;
+      read_qrow_r     <= '0;
+      read_timer_r    <= '0;
+      wr_valid_r      <= 1'b0;
+      wr_r.itag       <= '0;
       wr_r.has_region <= 1'b0;
-      wr_r.seg_end <= 1'b0;
-      wr_r.seg_trunc <= 1'b0;
+      wr_r.seg_end    <= 1'b0;
+      wr_r.seg_trunc  <= 1'b0;
     end else begin
-      seg_r        <= seg_nxt;
-      trig_ptr_r   <= trig_ptr_nxt;
-      probe_ptr_r  <= probe_ptr_nxt;
-      read_open_r  <= read_open_nxt;
-      read_col_r   <= read_col_nxt;
-      read_seen_r  <= read_seen_nxt;
-      read_qrow_r  <= read_qrow_nxt;
-      read_timer_r <= read_timer_nxt;
-      wr_valid_r   <= wr_valid_nxt;
-      wr_r.itag    <= wr_nxt.itag;
+      seg_r           <= seg_nxt;
+      trig_ptr_r      <= trig_ptr_nxt;
+      probe_ptr_r     <= probe_ptr_nxt;
+      read_open_r     <= read_open_nxt;
+      read_col_r      <= read_col_nxt;
+      read_seen_r     <= read_seen_nxt;
+      read_qrow_r     <= read_qrow_nxt;
+      read_timer_r    <= read_timer_nxt;
+      wr_valid_r      <= wr_valid_nxt;
+      wr_r.itag       <= wr_nxt.itag;
       wr_r.has_region <= wr_nxt.has_region;
-      wr_r.seg_end <= wr_nxt.seg_end;
-      wr_r.seg_trunc <= wr_nxt.seg_trunc;
+      wr_r.seg_end    <= wr_nxt.seg_end;
+      wr_r.seg_trunc  <= wr_nxt.seg_trunc;
     end
   end
 

@@ -20,7 +20,7 @@ module sby_tmr_reg #(
   logic [ WIDTH-1:0]            vote;
 
   // VOTE
-  assign vote = (copy_q[0] & copy_q[1]) | (copy_q[0] & copy_q[2]) | (copy_q[1] & copy_q[2]);
+  assign vote       = (copy_q[0] & copy_q[1]) | (copy_q[0] & copy_q[2]) | (copy_q[1] & copy_q[2]);
 
   // All copies load on a disagreement, because loading the vote into a copy
   // that already holds it changes nothing. A write repairs a bad copy too.
@@ -68,6 +68,31 @@ module sby_tmr_reg #(
 `ifndef SYNTHESIS
   a_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |=> o_q == $past(i_wd));
+
+  // FORMAL CHECK PROPERTIES
+  // A simulation has no upset input, so an upset shows only as copies that
+  // disagree. The vote must hide it and the next edge must repair it.
+  logic [WIDTH-1:0] sva_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_value_r <= RESET;
+    end else if (i_we) begin
+      sva_value_r <= i_wd;
+    end
+  end
+
+  a_vote :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q == sva_value_r);
+  a_disagree_on_upset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_disagree == ((copy_q[0] != copy_q[1]) || (copy_q[1] != copy_q[2])));
+  a_repair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_disagree |=> !o_disagree);
+  a_write_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |=> o_q == $past(
+      i_wd
+  ) && copy_q[0] == copy_q[1] && copy_q[1] == copy_q[2]);
 `endif
 
 endmodule

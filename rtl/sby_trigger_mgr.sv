@@ -163,6 +163,77 @@ module sby_trigger_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_clk_req |-> !mat_trig_r && !refused_r && alloc_nxt == alloc_ptr &&
         retire_nxt == retire_ptr && tag_we == '0 && disagree == '0);
+
+  // PORT MODEL
+  // Admission, pointers and tags kept from the ports alone, so that the
+  // properties of the formal check also run in simulation.
+  logic [IN_FLIGHT_W-1:0] sva_in_flight_r;
+  itagl_t sva_alloc_r;
+  itagl_t sva_retire_r;
+  itagl_t sva_strobe_itag_r;
+  logic sva_accept;
+  logic sva_accept_r;
+  logic sva_refuse_r;
+  logic [TAG_W-1:0] sva_tag_r[MAX_IN_FLIGHT];
+  logic [BEAT_SLOTS-1:0] sva_read_ok;
+
+  assign sva_accept = i_trig_valid && (sva_in_flight_r < IN_FLIGHT_W'(MAX_IN_FLIGHT));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_in_flight_r   <= '0;
+      sva_alloc_r       <= '0;
+      sva_retire_r      <= '0;
+      sva_strobe_itag_r <= '0;
+      sva_accept_r      <= 1'b0;
+      sva_refuse_r      <= 1'b0;
+    end else begin
+      sva_in_flight_r <= sva_in_flight_r + IN_FLIGHT_W'(sva_accept) - IN_FLIGHT_W'(i_retire_cnt);
+      sva_alloc_r <= sva_alloc_r + itagl_t'(sva_accept);
+      sva_retire_r <= sva_retire_r + itagl_t'(i_retire_cnt);
+      sva_strobe_itag_r <= sva_strobe_itag_r + itagl_t'(o_mat_trig);
+      sva_accept_r <= sva_accept;
+      sva_refuse_r <= i_trig_valid && !sva_accept;
+      if (sva_accept) begin
+        sva_tag_r[sva_alloc_r[ITAG_W-1:0]] <= i_trig_tag;
+      end
+    end
+  end
+
+  // Only ITAGs in flight have a defined tag
+  always_comb begin
+    for (int k = 0; k < BEAT_SLOTS; k++) begin
+      sva_read_ok[k] = (IN_FLIGHT_W'(ITAG_W'(i_tag_rd_itag[k] - sva_retire_r[ITAG_W-1:0])) >=
+          sva_in_flight_r) || (o_tag_rd_tag[k] == sva_tag_r[i_tag_rd_itag[k]]);
+    end
+  end
+
+  // FORMAL CHECK PROPERTIES
+  a_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_in_flight == sva_in_flight_r);
+  a_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_ptr == sva_alloc_r && o_retire_ptr == sva_retire_r);
+  a_strobe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mat_trig == sva_accept_r && o_accepted == sva_accept_r);
+  a_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_refused == sva_refuse_r);
+  a_strobe_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_strobe_itag_r + itagl_t'(sva_accept_r) == sva_alloc_r);
+  a_itag_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mat_trig |-> o_mat_trig_itag == sva_strobe_itag_r);
+  a_tag_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &sva_read_ok);
+  a_seu_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seu_corrected == SEU_COUNT_W'($countones(
+      disagree
+  )));
+  a_no_strobe_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_mat_trig);
 `endif
 
 endmodule
