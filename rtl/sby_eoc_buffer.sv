@@ -1,7 +1,11 @@
 // End-of-column buffer of one column group, a FIFO of region rows in ITAG order.
 module sby_eoc_buffer
   import sby_pkg::*;
-(
+#(
+    parameter int unsigned ROWS = EOC_ROWS,  // fewer only for the formal proof
+    parameter int unsigned FLAG_ROWS = MAX_IN_FLIGHT,  // kept back for segment flags
+    parameter int unsigned PREFETCH_ROWS = 3  // fewer only for the formal proof
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic                         i_clear,
@@ -43,15 +47,16 @@ module sby_eoc_buffer
   localparam int unsigned QUEUE_DEPTH = 2;  // writes win the port when it is full
   localparam int unsigned QUEUE_PTR_W = 1;
   localparam int unsigned QUEUE_CNT_W = 2;
-  localparam int unsigned PREFETCH_ENTRIES = 6;  // three rows
+  localparam int unsigned PREFETCH_ENTRIES = 2 * PREFETCH_ROWS;
   localparam int unsigned PREFETCH_CNT_W = 3;
-  localparam int unsigned SRAM_CNT_W = EOC_ADDR_W + 1;
-  localparam int unsigned USED_W = EOC_ADDR_W + 2;
+  localparam int unsigned ADDR_W = $clog2(ROWS);
+  localparam int unsigned SRAM_CNT_W = ADDR_W + 1;
+  localparam int unsigned USED_W = ADDR_W + 2;
   localparam int unsigned END_CNT_W = 3;
 
   // Every ITAG in flight may still need one flag-only row, so rows holding
   // regions stop 64 rows short of the SRAM size.
-  localparam int unsigned REGION_ROWS = EOC_ROWS - MAX_IN_FLIGHT;
+  localparam int unsigned REGION_ROWS = ROWS - FLAG_ROWS;
 
   // STATE
   logic [COMBINE_CNT_W-1:0] combine_count_r;  // regions of the open row
@@ -78,10 +83,10 @@ module sby_eoc_buffer
   logic [QUEUE_CNT_W-1:0] queue_count_r;
   logic [QUEUE_CNT_W-1:0] queue_count_nxt;
 
-  logic [EOC_ADDR_W-1:0] wr_addr_r;
-  logic [EOC_ADDR_W-1:0] wr_addr_nxt;
-  logic [EOC_ADDR_W-1:0] rd_addr_r;
-  logic [EOC_ADDR_W-1:0] rd_addr_nxt;
+  logic [ADDR_W-1:0] wr_addr_r;
+  logic [ADDR_W-1:0] wr_addr_nxt;
+  logic [ADDR_W-1:0] rd_addr_r;
+  logic [ADDR_W-1:0] rd_addr_nxt;
   logic [SRAM_CNT_W-1:0] sram_count_r;
   logic [SRAM_CNT_W-1:0] sram_count_nxt;
 
@@ -228,7 +233,7 @@ module sby_eoc_buffer
       seg_cut_nxt = 1'b0;
     end else if (write) begin
       seg_lost_nxt = trunc;
-      seg_cut_nxt = seg_cut_r || drop;
+      seg_cut_nxt  = seg_cut_r || drop;
       if (accept && combine_count_r == COMBINE_CNT_W'(2)) begin
         combine_count_nxt = COMBINE_CNT_W'(1);
       end else if (accept) begin
@@ -299,22 +304,24 @@ module sby_eoc_buffer
 
   // SRAM
   logic sram_cs;
+  logic [EOC_ADDR_W-1:0] sram_addr;
   row_t sram_rdata;
 
-  assign sram_cs = wr_sel || rd_sel;
+  assign sram_cs   = wr_sel || rd_sel;
+  assign sram_addr = EOC_ADDR_W'(wr_sel ? wr_addr_r : rd_addr_r);
 
   sby_sram_1p u_sram (
       .i_clk  (i_clk),
       .i_cs   (sram_cs),
       .i_we   (wr_sel),
-      .i_addr (wr_sel ? wr_addr_r : rd_addr_r),
+      .i_addr (sram_addr),
       .i_wdata(queue_head_row),
       .o_rdata(sram_rdata)
   );
 
   always_comb begin
-    wr_addr_nxt = wr_addr_r + EOC_ADDR_W'(wr_sel);
-    rd_addr_nxt = rd_addr_r + EOC_ADDR_W'(rd_sel);
+    wr_addr_nxt = wr_addr_r + ADDR_W'(wr_sel);
+    rd_addr_nxt = rd_addr_r + ADDR_W'(rd_sel);
     sram_count_nxt = sram_count_r + SRAM_CNT_W'(wr_sel) - SRAM_CNT_W'(rd_sel);
     if (i_clear) begin
       wr_addr_nxt = '0;
@@ -464,9 +471,13 @@ module sby_eoc_buffer
   assign o_free_slots = EOC_FREE_W'({free_rows, 1'b0}) +
       EOC_FREE_W'(combine_count_r == COMBINE_CNT_W'(1));
 
+  // A reduced prefetch of one row shows only its two entries
   always_comb begin
     for (int k = 0; k < EOC_VIEW; k++) begin
       o_ent_valid[k] = k < int'(prefetch_count_r);
+      o_ent[k] = '0;
+    end
+    for (int k = 0; k < EOC_VIEW && k < PREFETCH_ENTRIES; k++) begin
       o_ent[k] = prefetch_ent_r[k];
     end
   end
@@ -509,7 +520,7 @@ module sby_eoc_buffer
   assert property (p_held_alone);
 
   property p_sram_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) wr_sel |-> sram_count_r < SRAM_CNT_W'(EOC_ROWS);
+    @(posedge i_clk) disable iff (!i_rst_n) wr_sel |-> sram_count_r < SRAM_CNT_W'(ROWS);
   endproperty
   a_sram_no_overflow :
   assert property (p_sram_no_overflow);
@@ -615,6 +626,160 @@ module sby_eoc_buffer
   endproperty
   a_clock_request :
   assert property (p_clock_request);
+
+  // PORT MODEL
+  // Regions and entries owed to the builder, kept from the ports alone, so
+  // that the properties of the formal check also run in simulation.
+  region_t sva_region_q[$];
+  itagl_t sva_itag_q[$];
+  int sva_owed[1<<ITAGL_W];
+  int sva_delta[EOC_VIEW+1];
+  itagl_t sva_commit_r;
+  logic sva_cut_r;
+  logic sva_lost_r;
+  logic sva_drop;
+  logic sva_drop_r;
+  logic sva_trunc;
+  logic sva_pop_ok;
+  logic sva_rule_ok_r;
+  int sva_taken;
+
+  assign sva_drop  = write && i_wr.has_region && ((o_free_slots == '0) || sva_cut_r);
+  assign sva_trunc = sva_lost_r || i_wr.seg_trunc || sva_drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      sva_region_q.delete();
+      sva_itag_q.delete();
+      sva_commit_r <= i_rst_n ? i_alloc_ptr : '0;
+      sva_cut_r <= 1'b0;
+      sva_lost_r <= 1'b0;
+    end else begin
+      for (int k = 0; k < EOC_VIEW; k++) begin
+        if (k < int'(i_pop)) begin
+          if (!o_ent[k].flag_only && sva_region_q.size() > 0) begin
+            sva_region_q.pop_front();
+            sva_itag_q.pop_front();
+          end
+        end
+      end
+      if (write) begin
+        if (i_wr.has_region && !sva_drop) begin
+          sva_region_q.push_back(wr_region);
+          sva_itag_q.push_back(i_wr.itag);
+        end
+        if (i_wr.seg_end) begin
+          sva_commit_r <= sva_commit_r + itagl_t'(1);
+          sva_cut_r <= 1'b0;
+          sva_lost_r <= 1'b0;
+        end else begin
+          sva_cut_r  <= sva_cut_r || sva_drop;
+          sva_lost_r <= sva_trunc;
+        end
+      end
+    end
+  end
+
+  // Pops and the write of one cycle may name the same ITAGL, so their counts
+  // are summed at the first slot that names it.
+  always_comb begin
+    for (int k = 0; k <= EOC_VIEW; k++) begin
+      sva_delta[k] = 0;
+    end
+    for (int k = 0; k < EOC_VIEW; k++) begin
+      if (k < int'(i_pop)) begin
+        for (int j = 0; j <= k; j++) begin
+          if (o_ent[j].itag == o_ent[k].itag) begin
+            sva_delta[j] -= 1;
+            break;
+          end
+        end
+      end
+    end
+    if (write) begin
+      sva_delta[EOC_VIEW] = int'(i_wr.has_region && !sva_drop) + int'(i_wr.seg_end && sva_trunc);
+      for (int j = 0; j < EOC_VIEW; j++) begin
+        if (j < int'(i_pop) && o_ent[j].itag == i_wr.itag) begin
+          sva_delta[j] += sva_delta[EOC_VIEW];
+          sva_delta[EOC_VIEW] = 0;
+          break;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      foreach (sva_owed[e]) sva_owed[e] <= 0;
+    end else begin
+      for (int k = 0; k < EOC_VIEW; k++) begin
+        if (sva_delta[k] != 0) sva_owed[o_ent[k].itag] <= sva_owed[o_ent[k].itag] + sva_delta[k];
+      end
+      if (sva_delta[EOC_VIEW] != 0) begin
+        sva_owed[i_wr.itag] <= sva_owed[i_wr.itag] + sva_delta[EOC_VIEW];
+      end
+    end
+  end
+
+  // The rule is evaluated once per edge and checked a cycle later, because a
+  // scan of every ITAGL in a combinational block slows the simulation down.
+  always_ff @(posedge i_clk) begin
+    sva_rule_ok_r <= 1'b1;
+    if (o_empty || o_ent_valid[0]) begin
+      for (int d = 1; d <= int'(MAX_IN_FLIGHT); d++) begin
+        if (sva_owed[o_commit_ptr-itagl_t'(d)] != 0 && (o_empty || itag_older(
+                o_commit_ptr - itagl_t'(d), o_ent[0].itag
+            ))) begin
+          sva_rule_ok_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_drop_r <= 1'b0;
+    end else begin
+      sva_drop_r <= sva_drop;
+    end
+  end
+
+  always_comb begin
+    sva_pop_ok = 1'b1;
+    sva_taken  = 0;
+    for (int k = 0; k < EOC_VIEW; k++) begin
+      if (k < int'(i_pop)) begin
+        if (!o_ent_valid[k]) begin
+          sva_pop_ok = 1'b0;
+        end else if (o_ent[k].flag_only) begin
+          sva_pop_ok = sva_pop_ok && o_ent[k].seg_end;
+        end else begin
+          if (sva_taken >= sva_region_q.size()) begin
+            sva_pop_ok = 1'b0;
+          end else begin
+            sva_pop_ok = sva_pop_ok && (o_ent[k].itag == sva_itag_q[sva_taken]) &&
+                (o_ent[k].gcol == sva_region_q[sva_taken].gcol) &&
+                (o_ent[k].qrow == sva_region_q[sva_taken].qrow) &&
+                (o_ent[k].hitmap == sva_region_q[sva_taken].hitmap) &&
+                (o_ent[k].tot == sva_region_q[sva_taken].tot);
+          end
+          sva_taken++;
+        end
+      end
+    end
+  end
+
+  // FORMAL CHECK PROPERTIES
+  a_pop_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sva_pop_ok);
+  a_empty_all_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> sva_region_q.size() == 0);
+  a_commit_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_ptr == sva_commit_r);
+  a_builder_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> sva_rule_ok_r);
+  a_overflow_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow == sva_drop_r);
 `endif
 
 endmodule

@@ -2,6 +2,9 @@
 module fv_eoc_buffer
   import sby_pkg::*;
 #(
+    parameter int unsigned ROWS = EOC_ROWS,
+    parameter int unsigned FLAG_ROWS = MAX_IN_FLIGHT,
+    parameter int unsigned PREFETCH_ROWS = 3,
     parameter int unsigned SEQ_W = QROW_W
 ) (
     input logic                       i_clk,
@@ -17,6 +20,7 @@ module fv_eoc_buffer
 );
 
   localparam int unsigned SEQ_COUNT = 1 << SEQ_W;
+  localparam int unsigned ADDR_W = $clog2(ROWS);
   localparam int unsigned PENDING_W = 8;
   localparam logic [HITMAP_W-1:0] REGION_HITMAP = 16'h0001;
 
@@ -42,14 +46,18 @@ module fv_eoc_buffer
     wr            = '0;
     wr.itag       = seg_itag_r;
     wr.has_region = i_wr_region;
-    wr.qrow       = wr_seq_r;
+    wr.qrow       = QROW_W'(wr_seq_r);
     wr.hitmap     = i_wr_region ? REGION_HITMAP : '0;
     wr.seg_end    = i_wr_seg_end;
     wr.seg_trunc  = i_wr_seg_trunc;
   end
 
   // DUT
-  sby_eoc_buffer u_dut (
+  sby_eoc_buffer #(
+      .ROWS     (ROWS),
+      .FLAG_ROWS(FLAG_ROWS),
+      .PREFETCH_ROWS(PREFETCH_ROWS)
+  ) u_dut (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_clear     (i_clear),
@@ -75,7 +83,11 @@ module fv_eoc_buffer
   logic [PENDING_W-1:0] popped_r;
   logic seg_trunc_r;
   logic [PENDING_W-1:0] watch_owed_r;
-  logic [EOC_FREE_W-1:0] free_slots_r;
+  logic cut_r;  // the open segment has lost a region
+  logic expect_overflow_r;
+  logic seg_region_r;  // the open segment has written a region
+  logic [PENDING_W-1:0] held_segs_r;  // segments with entries not yet all popped
+  logic sram_appended_r;
 
   logic seg_trunc;
   logic watch_write;
@@ -84,11 +96,19 @@ module fv_eoc_buffer
   logic [PENDING_W-1:0] regions_popped;
   logic [SEQ_W-1:0] expect_seq;
   logic pop_ok;
+  logic expect_drop;
+  logic seg_has_entries;
+  logic [PENDING_W-1:0] ends_popped;
 
   assign seg_trunc = seg_trunc_r || i_wr_seg_trunc;
   assign watch_write = write && (seg_itag_r == i_watch_itag);
   assign watch_added = PENDING_W'(watch_write && i_wr_region) +
       PENDING_W'(watch_write && i_wr_seg_end && seg_trunc);
+
+  // A region is dropped when no slot is free, and so is the rest of its
+  // segment.
+  assign expect_drop = write && i_wr_region && ((free_slots == '0) || cut_r);
+  assign seg_has_entries = seg_region_r || i_wr_region || seg_trunc;
 
   // Popped entries, oldest first: regions in write order with their ITAGL, and
   // flag-only entries closing a segment.
@@ -97,6 +117,7 @@ module fv_eoc_buffer
     expect_seq = expect_seq_r;
     watch_popped = '0;
     regions_popped = '0;
+    ends_popped = '0;
     for (int k = 0; k < EOC_VIEW; k++) begin
       if (k < int'(i_pop)) begin
         if (!ent_valid[k]) begin
@@ -104,6 +125,9 @@ module fv_eoc_buffer
         end
         if (ent[k].itag == i_watch_itag) begin
           watch_popped = watch_popped + PENDING_W'(1);
+        end
+        if (ent[k].seg_end) begin
+          ends_popped = ends_popped + PENDING_W'(1);
         end
         if (ent[k].flag_only) begin
           if (!ent[k].seg_end) begin
@@ -130,6 +154,9 @@ module fv_eoc_buffer
       popped_r     <= '0;
       seg_trunc_r  <= 1'b0;
       watch_owed_r <= '0;
+      cut_r        <= 1'b0;
+      seg_region_r <= 1'b0;
+      held_segs_r  <= '0;
     end else if (i_clear) begin
       seg_itag_r   <= i_alloc_ptr;
       expect_seq_r <= wr_seq_r;
@@ -137,7 +164,19 @@ module fv_eoc_buffer
       popped_r     <= '0;
       seg_trunc_r  <= 1'b0;
       watch_owed_r <= '0;
+      cut_r        <= 1'b0;
+      seg_region_r <= 1'b0;
+      held_segs_r  <= '0;
     end else begin
+      if (write && i_wr_seg_end) begin
+        cut_r <= 1'b0;
+        seg_region_r <= 1'b0;
+      end else if (write) begin
+        cut_r <= cut_r || expect_drop;
+        seg_region_r <= seg_has_entries;
+      end
+      held_segs_r <= held_segs_r + PENDING_W'(write && i_wr_seg_end && seg_has_entries) -
+          ends_popped;
       if (write && i_wr_region) begin
         wr_seq_r <= wr_seq_r + SEQ_W'(1);
         written_r <= written_r + PENDING_W'(1);
@@ -155,7 +194,16 @@ module fv_eoc_buffer
     if (write && i_wr_region) begin
       seq_itag_r[wr_seq_r] <= seg_itag_r;
     end
-    free_slots_r <= free_slots;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expect_overflow_r <= 1'b0;
+      sram_appended_r   <= 1'b0;
+    end else begin
+      expect_overflow_r <= expect_drop && !i_clear;
+      sram_appended_r   <= sram_appended_r || u_dut.rd_row_valid_r;
+    end
   end
 
   // CHECKS
@@ -173,6 +221,11 @@ module fv_eoc_buffer
   end
 
   assign commit_ok = commit_ptr == seg_itag_r;
+
+  logic sram_ok;
+
+  assign sram_ok = (u_dut.sram_count_r <= (ADDR_W + 1)'(ROWS)) &&
+      !(u_dut.wr_sel && u_dut.sram_count_r == (ADDR_W + 1)'(ROWS));
 
   // Once the committed pointer has passed the watched ITAGL, an empty buffer
   // or a later ITAGL at the head means that nothing of it is left to pop.
@@ -195,6 +248,20 @@ module fv_eoc_buffer
 
   m_reset_first :
   assume property (@(posedge i_clk) !first_r || !i_rst_n);
+  // The deep tasks start the data registers at zero and leave out clear and
+  // later resets, to reach the SRAM round trip within the time limit. The
+  // shallow full-size task keeps both.
+`ifdef FV_DATA_ZERO
+  m_data_zero :
+  assume property (@(posedge i_clk) !first_r || (u_dut.prefetch_ent_r == '0 &&
+      u_dut.queue_row_r == '0 && u_dut.combine_slot_r == '0 && u_dut.rd_row_r == '0));
+`endif
+`ifdef FV_DEEP
+  m_deep_no_reset :
+  assume property (@(posedge i_clk) first_r || i_rst_n);
+  m_deep_no_clear :
+  assume property (@(posedge i_clk) !i_clear);
+`endif
   m_watch_constant :
   assume property (@(posedge i_clk) first_r || i_watch_itag == watch_itag_r);
 `ifdef FV_OVERFLOW
@@ -217,13 +284,21 @@ module fv_eoc_buffer
   assume property (@(posedge i_clk) !i_clear || i_pop == '0);
   m_clear_window :
   assume property (@(posedge i_clk) !i_clear || (i_alloc_ptr - seg_itag_r) <= 7'd8);
+  // The trigger window: no more segments with entries than flag rows
+  m_flag_rows :
+  assume property (@(posedge i_clk) !write || held_segs_r < PENDING_W'(FLAG_ROWS));
 
+  a_sram_bound :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || sram_ok);
 `ifdef FV_OVERFLOW
-  a_overflow_only_full :
-  assert property (@(posedge i_clk) !live_r || !overflow || free_slots_r == '0);
+  a_overflow_exact :
+  assert property (@(posedge i_clk) !live_r || overflow == expect_overflow_r);
 `else
+`ifndef FV_SKIP_ORDER
   a_pop_order :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || i_clear || pop_ok);
+`endif
+`ifndef FV_ORDER_ONLY
   a_view_prefix :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || view_ok);
   a_empty_all_popped :
@@ -233,11 +308,19 @@ module fv_eoc_buffer
   a_builder_rule :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || builder_rule_ok);
 `endif
+`endif
 
   c_drained :
   cover property (@(posedge i_clk) live_r && i_rst_n && empty && popped_r >= PENDING_W'(6));
   c_sram_read :
   cover property (@(posedge i_clk) live_r && i_rst_n && u_dut.rd_row_valid_r);
+`ifdef FV_OVERFLOW
+  c_cut_drop :
+  cover property (@(posedge i_clk) live_r && i_rst_n && cut_r && free_slots != '0 && expect_drop);
+`endif
+  c_round_trip :
+  cover property (@(posedge i_clk) live_r && i_rst_n && sram_appended_r && i_pop != '0 &&
+      u_dut.sram_count_r != '0);
   c_watch_flag_popped :
   cover property (@(posedge i_clk) live_r && i_rst_n && watch_popped >= PENDING_W'(2) &&
       ent[1].flag_only && i_pop == POP_W'(2));
@@ -248,8 +331,10 @@ module fv_eoc_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) view_ok);
   a_empty_all_popped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) empty |-> popped_r == written_r);
-  a_overflow_only_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow |-> $past(free_slots) == '0);
+  a_overflow_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow == expect_overflow_r);
+  a_sram_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sram_ok);
   a_commit_ptr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_ok);
   a_builder_rule :

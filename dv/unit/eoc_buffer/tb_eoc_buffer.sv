@@ -694,16 +694,20 @@ module tb_eoc_buffer;
       plan_segment(lengths[round], 1'b0, 1'b0, 0);
       while (plan.size() > 0 && !(round == 1 && seg_first_drop >= 0)) step();
       if (seg_first_drop != int'(HELD_REGIONS)) begin
-        fail($sformatf("first region dropped is %0d, expected %0d", seg_first_drop, HELD_REGIONS
-             ));
+        fail($sformatf("first region dropped is %0d, expected %0d", seg_first_drop, HELD_REGIONS));
       end
       if (round == 1) pop_mode = POP_ALL;
       wait_plan_done();
       run(10);
       kept = lengths[round] - int'(drops - drops_before);
       if (kept != int'(HELD_REGIONS)) begin
-        fail($sformatf("%0d of %0d regions kept, expected %0d (pops %s)", kept, lengths[round],
-                       HELD_REGIONS, pops));
+        fail($sformatf(
+             "%0d of %0d regions kept, expected %0d (pops %s)",
+             kept,
+             lengths[round],
+             HELD_REGIONS,
+             pops
+             ));
       end
       if (round == 0 && free_slots != '0) fail("full buffer reports free slots");
       drain();
