@@ -38,6 +38,7 @@ module sby_trigger_mgr
   logic [TABLE_DEPTH-1:0] tag_disagree;
   logic [PROTECTED-1:0] disagree;
   logic [SEU_COUNT_W-1:0] seu_count;
+  logic [SEU_COUNT_W-1:0] seu_count_r;
 
   logic mat_trig_r;
   itagl_t mat_trig_itag_r;
@@ -125,7 +126,7 @@ module sby_trigger_mgr
   assign o_mat_trig_itag = mat_trig_itag_r;
   assign o_accepted = o_mat_trig;
   assign o_refused = refused_r;
-  assign o_seu_corrected = seu_count;
+  assign o_seu_corrected = seu_count_r;
 
   // UPSET COUNT
   // One per repaired register, not one per cycle.
@@ -138,9 +139,19 @@ module sby_trigger_mgr
     end
   end
 
+  // The sum of 66 voter compares is registered before the port, because it
+  // misses its output budget after layout. The counter takes it a cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seu_count_r <= '0;
+    end else begin
+      seu_count_r <= seu_count;
+    end
+  end
+
   // CLOCK REQUEST
   assign o_clk_req = i_trig_valid || (i_retire_cnt != '0) || mat_trig_r || refused_r ||
-      (disagree != '0);
+      (disagree != '0) || (seu_count_r != '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -162,7 +173,7 @@ module sby_trigger_mgr
   a_strobes_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_clk_req |-> !mat_trig_r && !refused_r && alloc_nxt == alloc_ptr &&
-        retire_nxt == retire_ptr && tag_we == '0 && disagree == '0);
+        retire_nxt == retire_ptr && tag_we == '0 && disagree == '0 && seu_count_r == '0);
 
   // PORT MODEL
   // Admission, pointers and tags kept from the ports alone, so that the
@@ -228,10 +239,11 @@ module sby_trigger_mgr
   a_tag_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &sva_read_ok);
   a_seu_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_seu_corrected == SEU_COUNT_W'($countones(
-      disagree
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_seu_corrected == $past(
+      SEU_COUNT_W'($countones(disagree))
+  ));
   a_no_strobe_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_mat_trig);
 `endif

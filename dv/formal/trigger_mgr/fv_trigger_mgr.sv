@@ -60,6 +60,8 @@ module fv_trigger_mgr
   logic upset_r;
   logic pair_upset;
   logic pair_upset_r;
+  logic upset_rr;
+  logic pair_upset_rr;
   logic [1:0] upset_reg;  // alloc, retire, tag 0, tag 1
   logic [1:0] pair_reg;
   logic expect_accept;
@@ -109,6 +111,8 @@ module fv_trigger_mgr
       expect_refuse_r      <= 1'b0;
       upset_r              <= 1'b0;
       pair_upset_r         <= 1'b0;
+      upset_rr             <= 1'b0;
+      pair_upset_rr        <= 1'b0;
       watch_live_r         <= 1'b0;
     end else begin
       expect_in_flight_r <= expect_in_flight_r + IN_FLIGHT_W'(expect_accept) -
@@ -122,6 +126,8 @@ module fv_trigger_mgr
       expect_refuse_r <= expect_refuse;
       upset_r <= upset;
       pair_upset_r <= pair_upset;
+      upset_rr <= upset_r;
+      pair_upset_rr <= pair_upset_r;
       if (watch_alloc) begin
         watch_live_r <= 1'b1;
       end else if (watch_retire) begin
@@ -172,7 +178,7 @@ module fv_trigger_mgr
   m_upset_site :
   assume property (@(posedge i_clk) i_upset_sel <= UPSET_SEL_W'(UPSET_SITES));
   m_upset_single :
-  assume property (@(posedge i_clk) !(upset || pair_upset) || (i_rst_n && seu_corrected == '0));
+  assume property (@(posedge i_clk) !(upset || pair_upset) || (i_rst_n && u_dut.seu_count == '0));
   m_upset_apart :
   assume property (@(posedge i_clk) !(upset && pair_upset && upset_reg == pair_reg));
 
@@ -201,7 +207,7 @@ module fv_trigger_mgr
   assert property (@(posedge i_clk) !live_r || (&watch_read_ok));
   a_seu_count :
   assert property (@(posedge i_clk) !live_r ||
-      seu_corrected == SEU_COUNT_W'(upset_r) + SEU_COUNT_W'(pair_upset_r));
+      seu_corrected == SEU_COUNT_W'(upset_rr) + SEU_COUNT_W'(pair_upset_rr));
 `endif
 
 `ifdef FV_FULL_TABLE

@@ -6,7 +6,7 @@ cover_full
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 3
 reset: mode bmc
 reset: depth 6
 cover: mode cover
