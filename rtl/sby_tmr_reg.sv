@@ -14,23 +14,21 @@ module sby_tmr_reg #(
   localparam int unsigned COPIES = 3;
 
   logic [COPIES-1:0][WIDTH-1:0] copy_q;
-  logic [COPIES-1:0]            copy_bad;
-  logic [COPIES-1:0]            copy_load;
+  logic                         disagree;
+  logic                         copy_load;
   logic [ WIDTH-1:0]            copy_d;
   logic [ WIDTH-1:0]            vote;
 
   // VOTE
-  assign vote = (copy_q[0] & copy_q[1]) | (copy_q[0] & copy_q[2]) | (copy_q[1] & copy_q[2]);
+  assign vote       = (copy_q[0] & copy_q[1]) | (copy_q[0] & copy_q[2]) | (copy_q[1] & copy_q[2]);
 
-  for (genvar k = 0; k < COPIES; k++) begin : g_bad
-    assign copy_bad[k]  = copy_q[k] != vote;
-    assign copy_load[k] = i_we || copy_bad[k];
-  end
-
-  // A write loads all copies and so also repairs a bad one.
+  // All copies load on a disagreement, because loading the vote into a copy
+  // that already holds it changes nothing. A write repairs a bad copy too.
+  assign disagree   = (copy_q[0] != copy_q[1]) || (copy_q[0] != copy_q[2]);
+  assign copy_load  = i_we || disagree;
   assign copy_d     = i_we ? i_wd : vote;
   assign o_q        = vote;
-  assign o_disagree = |copy_bad;
+  assign o_disagree = disagree;
 
   // COPIES
   sby_tmr_copy #(
@@ -39,7 +37,7 @@ module sby_tmr_reg #(
   ) u_copy0 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_load (copy_load[0]),
+      .i_load (copy_load),
       .i_d    (copy_d),
       .o_q    (copy_q[0])
   );
@@ -50,7 +48,7 @@ module sby_tmr_reg #(
   ) u_copy1 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_load (copy_load[1]),
+      .i_load (copy_load),
       .i_d    (copy_d),
       .o_q    (copy_q[1])
   );
@@ -61,7 +59,7 @@ module sby_tmr_reg #(
   ) u_copy2 (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_load (copy_load[2]),
+      .i_load (copy_load),
       .i_d    (copy_d),
       .o_q    (copy_q[2])
   );
@@ -70,6 +68,31 @@ module sby_tmr_reg #(
 `ifndef SYNTHESIS
   a_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |=> o_q == $past(i_wd));
+
+  // FORMAL CHECK PROPERTIES
+  // A simulation has no upset input, so an upset shows only as copies that
+  // disagree. The vote must hide it and the next edge must repair it.
+  logic [WIDTH-1:0] sva_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_value_r <= RESET;
+    end else if (i_we) begin
+      sva_value_r <= i_wd;
+    end
+  end
+
+  a_vote :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q == sva_value_r);
+  a_disagree_on_upset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_disagree == ((copy_q[0] != copy_q[1]) || (copy_q[1] != copy_q[2])));
+  a_repair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_disagree |=> !o_disagree);
+  a_write_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |=> o_q == $past(
+      i_wd
+  ) && copy_q[0] == copy_q[1] && copy_q[1] == copy_q[2]);
 `endif
 
 endmodule
