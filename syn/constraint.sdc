@@ -2,6 +2,7 @@ set clk_period 12.5
 set io_max_delay 3.0
 set input_min_delay 0.5
 set output_min_delay -0.2
+set wire_margin 1.0
 
 create_clock -name i_clk -period $clk_period [get_ports i_clk]
 
@@ -14,6 +15,145 @@ set_input_delay -clock i_clk -max $io_max_delay $data_inputs
 set_input_delay -clock i_clk -min $input_min_delay $data_inputs
 set_output_delay -clock i_clk -max $io_max_delay [all_outputs]
 set_output_delay -clock i_clk -min $output_min_delay [all_outputs]
+
+# CONNECTION BUDGETS
+# A connection in sby_top that passes through logic in both units gets a budget
+# on each side, the time the unit's own logic may use on that port. The driver's
+# and the receiver's budgets add up to at most the period less the wire margin,
+# which covers the wire between the units and the skew between their gated clock
+# branches. A clock request that passes the OR gate of a shared branch in
+# sby_top leaves a further glue allowance for that gate. The power controller's
+# o_en is read by the testbench alone, so it keeps half a nanosecond. Only the
+# maximum delay moves, the minimum stays as above.
+set glue_allowance 0.5
+set port_budgets {
+  sby_cmd_decoder {
+    o_reg_addr 2.0
+    o_locked 2.0
+  }
+  sby_event_builder {
+    i_eoc_empty 8.5
+    i_tag_rd_tag 5.0
+    i_ready 10.0
+    o_pop 6.5
+    o_retire_cnt 4.5
+    o_hit_limit_trunc 7.0
+    o_valid 4.0
+    o_beat 4.0
+    o_clk_req 10.5
+  }
+  sby_trigger_mgr {
+    i_retire_cnt 7.0
+    o_tag_rd_tag 6.5
+    o_alloc_ptr 2.0
+    o_retire_ptr 2.0
+    o_in_flight 3.5
+    o_accepted 7.0
+    o_seu_corrected 7.0
+    o_clk_req 10.5
+  }
+  sby_regs {
+    i_in_flight 8.0
+    i_trig_accepted 4.5
+    i_col_timeouts 4.5
+    i_col_errors 4.5
+    i_hit_limit_trunc 4.5
+    i_trig_seu 4.5
+    o_cfg 2.0
+    o_clk_req 10.5
+  }
+  sby_col_seq {
+    i_free_slots 7.5
+    o_timeouts 7.0
+    o_errors 7.0
+    o_clk_req 10.5
+  }
+  sby_eoc_buffer {
+    i_pop 5.0
+    o_free_slots 4.0
+    o_ent_valid 2.0
+    o_empty 3.0
+    o_clk_req 10.5
+  }
+  sby_skid_buffer {
+    i_valid 7.5
+    i_data 7.5
+    i_ready 2.0
+    o_ready 1.5
+    o_clk_req 10.0
+  }
+  sby_hitmap_encoder {
+    i_ready 6.5
+    o_clk_req 10.0
+  }
+  sby_tot_packer {
+    i_ready 10.0
+    o_ready 5.0
+    o_clk_req 10.0
+  }
+  sby_stream_assembler {
+    i_ready 10.0
+    o_clk_req 10.0
+  }
+  sby_block_splitter {
+    i_ready 10.0
+    o_clk_req 10.0
+  }
+  sby_lane_distributor {
+    i_fr_ready 7.0
+    o_rb_full 2.0
+    o_fr_valid 8.5
+    o_fr_data 8.5
+    o_fr_ctrl 8.5
+    o_lane_pd 2.0
+    o_clk_req 10.0
+  }
+  sby_lane_framer {
+    i_valid 3.0
+    i_data 3.0
+    i_ctrl 3.0
+    o_ready 4.5
+    o_empty 2.0
+    o_clk_req 10.5
+  }
+  sby_power_ctrl {
+    i_req 1.0
+    o_en 12.0
+  }
+}
+
+proc bus_ports {name} {
+  set ports {}
+  foreach port [get_ports -quiet ${name}*] {
+    regexp {^(.*?)(\[[0-9]+\])?$} [get_full_name $port] -> base
+    if {$base eq $name} {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
+set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+set unit_budgets [expr {[dict exists $port_budgets $design] ? [dict get $port_budgets $design] : {}}]
+dict for {name budget} $unit_budgets {
+  set ports [bus_ports $name]
+  if {[llength $ports] == 0} {
+    error "constraint.sdc: $design has no port $name"
+  }
+  set delay [expr {$clk_period - $budget}]
+  if {[get_property [lindex $ports 0] direction] eq "input"} {
+    set_input_delay -clock i_clk -max $delay $ports
+  } else {
+    set_output_delay -clock i_clk -max $delay $ports
+  }
+}
+
+# GATED CLOCKS
+# The power controller's o_gclk outputs are the clocks of the other units, not
+# data, so no output delay applies to them.
+if {$design eq "sby_power_ctrl"} {
+  set_false_path -to [bus_ports o_gclk]
+}
 
 # PORT LOADS
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs

@@ -8,7 +8,7 @@ export TMPDIR=/tmp
 units=("$@")
 [[ ${#units[@]} -eq 0 ]] && units=(sby_event_builder sby_eoc_buffer sby_col_seq sby_hitmap_encoder
   sby_tot_packer sby_stream_assembler sby_block_splitter sby_lane_distributor sby_lane_framer
-  sby_trigger_mgr sby_regs sby_cmd_decoder sby_skid_buffer)
+  sby_trigger_mgr sby_regs sby_cmd_decoder sby_skid_buffer sby_power_ctrl)
 export LIB=${PDK_ROOT}/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 sram=RM_IHPSG13_1P_256x64_c2_bm_bist
 export SRAMLIB=${PDK_ROOT}/ihp-sg13g2/libs.ref/sg13g2_sram/lib/${sram}_slow_1p08V_125C.lib
@@ -19,6 +19,7 @@ for unit in "${units[@]}"; do
   mkdir -p "${out}"
   printf 'set_driving_cell sg13g2_buf_4\nset_load 6.0\n' >"${out}/abc.constr"
   if ! nice -n 10 yosys -q -l "${out}/yosys.log" -p "
+    read_liberty -lib ${LIB}
     read_slang -D SYNTHESIS -D SBY_ASIC -f rtl/sby_rtl.f rtl/sim/${sram}.sv --top ${unit} --blackboxed-module ${sram}
     hierarchy -check -top ${unit}
     synth -top ${unit} -flatten
@@ -34,7 +35,13 @@ for unit in "${units[@]}"; do
     status=1
     continue
   fi
+  rm -f "${out}/ports.txt"
   NET=${out}/netlist.v UNIT=${unit} nice -n 10 sta -no_init -exit syn/unit_timing.tcl >"${out}/sta.txt" 2>&1
+  if ! NET=${out}/netlist.v UNIT=${unit} PORTS=${out}/ports.txt nice -n 10 \
+    sta -no_init -exit syn/port_paths.tcl >"${out}/ports.log" 2>&1 || [[ ! -s ${out}/ports.txt ]]; then
+    echo "${unit}: FAIL, no port classes, see ${out}/ports.log"
+    status=1
+  fi
   slack=$(awk '/^worst slack/ {print $NF}' "${out}/sta.txt")
   if [[ -z "${slack}" ]]; then
     echo "${unit}: FAIL, no slack in ${out}/sta.txt"
@@ -45,4 +52,8 @@ for unit in "${units[@]}"; do
   awk -v s="${slack}" 'BEGIN { exit !(s < 0) }' && { verdict=VIOLATED; status=1; }
   echo "${unit}: worst setup slack ${slack} ns at 12.5 ns (${verdict}), paths in ${out}/sta.txt"
 done
+
+# CONNECTIONS BETWEEN UNITS
+# Uses the port classes of every unit timed so far, this run or an earlier one.
+python3 syn/port_budgets.py || status=1
 exit ${status}
