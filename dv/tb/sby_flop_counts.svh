@@ -28,10 +28,10 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
     132,  // FRAMER 2
     132,  // FRAMER 3
     1587,  // TRIG_TABLE
-    334  // REGS
+    409  // REGS
 };
 
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 36;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 31267;
+localparam int unsigned SBY_TOTAL_FLOPS = 31342;
