@@ -103,7 +103,7 @@ def main():
     failures = 0
     print(f"Connections combinational on both sides, budgets in ns at {period} ns "
           f"less a {margin} ns wire margin")
-    print(f"{'driver':<40} {'receiver':<40} {'out':>5} {'in':>5} {'sum':>6}  verdict")
+    print(f"{'driver':<48} {'receiver':<40} {'out':>5} {'in':>5} {'sum':>6}  verdict")
     seen = set()
     for net in sorted(receivers):
         for d_module, d_instance, d_port, through_glue in drivers.get(net, []):
@@ -132,7 +132,7 @@ def main():
                     verdict = "ok"
                 glue_mark = " (OR in sby_top)" if through_glue else ""
                 sum_text = f"{total:6.2f}" if total is not None else "     -"
-                print(f"{d_module + '.' + d_port + glue_mark:<40} {r_module + '.' + r_port:<40} "
+                print(f"{d_module + '.' + d_port + glue_mark:<48} {r_module + '.' + r_port:<40} "
                       f"{d_budget:>5} {r_budget:>5} {sum_text}  {verdict}")
     for module in missing:
         print(f"{module}: FAIL, no port classes in {args.build}/{module}/ports.txt")

@@ -41,28 +41,27 @@ proc cell_class {inst} {
   return logic
 }
 
-# Walks from a port through buffers to the cells beyond, backward for an
-# output and forward for an input.
-proc port_class {port direction} {
+# Walks from the bits of a bus through buffers to the cells beyond, backward
+# for an output and forward for an input.
+proc bus_class {ports direction} {
   set class [expr {$direction eq "output" ? "constant" : "unused"}]
-  set pins [list $port]
+  set pins $ports
   set seen {}
   while {[llength $pins]} {
-    set pin [lindex $pins 0]
-    set pins [lrange $pins 1 end]
     if {$direction eq "output"} {
-      set cells [get_fanin -to $pin -flat -only_cells -levels 1]
+      set cells [get_fanin -to $pins -flat -only_cells -levels 1]
       set next output
     } else {
-      set cells [get_fanout -from $pin -flat -only_cells -levels 1]
+      set cells [get_fanout -from $pins -flat -only_cells -levels 1]
       set next input
     }
+    set pins {}
     foreach inst $cells {
       set name [get_full_name $inst]
-      if {$name in $seen} {
+      if {[dict exists $seen $name]} {
         continue
       }
-      lappend seen $name
+      dict set seen $name 1
       switch [cell_class $inst] {
         logic {
           return logic
@@ -85,14 +84,42 @@ proc bus_name {port} {
   return $name
 }
 
-proc worst_need {args} {
+# A bit that is unused or tied off reads a slack of zero, so it is skipped.
+proc bit_has_path {port} {
+  if {[get_property $port direction] eq "input"} {
+    set cells [get_fanout -from $port -flat -only_cells -levels 1]
+  } else {
+    set cells [get_fanin -to $port -flat -only_cells -levels 1]
+  }
+  foreach inst $cells {
+    if {[cell_class $inst] ni {none constant}} {
+      return 1
+    }
+  }
+  return 0
+}
+
+# Worst need over the bits of a bus, from the slack the last timing update left
+# on its ports.
+proc bus_need {ports} {
   upvar period period
-  set ends [find_timing_paths {*}$args -path_delay max -group_path_count 1]
-  if {[llength $ends] == 0} {
+  set worst ""
+  foreach port $ports {
+    if {![bit_has_path $port]} {
+      continue
+    }
+    set slack [get_property $port slack_max]
+    if {$slack eq "" || [string is double -strict $slack] == 0 || abs($slack) > 1e6} {
+      continue
+    }
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq ""} {
     return "-"
   }
-  set slack [[lindex $ends 0] slack]
-  return [format %.2f [expr {$period - $slack * 1e9}]]
+  return [format %.2f [expr {$period - $worst}]]
 }
 
 # GROUP PORTS INTO BUSES
@@ -106,24 +133,32 @@ foreach port [concat [get_ports -quiet i_*] [get_ports -quiet o_*]] {
 }
 
 # CLASSIFY AND MEASURE
+set classes {}
+set needs {}
+dict for {name ports} $buses {
+  set direction [get_property [lindex $ports 0] direction]
+  dict set classes $name [bus_class $ports $direction]
+  dict set needs $name [bus_need $ports]
+}
+
+# PORT TO PORT
+# The ports move to a virtual clock and the paths launched by the unit's own
+# flops are cut, so an output's slack is left to its paths from the inputs.
+create_clock -name port_clk -period $period
+set_input_delay -clock port_clk 0.0 $data_inputs
+set_output_delay -clock port_clk 0.0 [all_outputs]
+set_false_path -from [get_clocks i_clk]
+
 set out [open $::env(PORTS) w]
 puts $out "# unit direction port class need_ns through_ns from_inputs budget_ns"
 dict for {name ports} $buses {
   set direction [get_property [lindex $ports 0] direction]
-  set class unused
-  foreach port $ports {
-    set bit_class [port_class $port $direction]
-    if {$bit_class eq "logic"} {
-      set class logic
-      break
-    }
-    if {$bit_class eq "register" || $class eq "unused"} {
-      set class $bit_class
-    }
-  }
+  set through "-"
+  set from_inputs "-"
   if {$direction eq "output"} {
-    set need [worst_need -to $ports]
-    set through [worst_need -from $data_inputs -to $ports]
+    set through [bus_need $ports]
+  }
+  if {$through ne "-"} {
     set sources {}
     foreach start [get_fanin -to $ports -flat -startpoints_only] {
       set source [bus_name $start]
@@ -134,16 +169,12 @@ dict for {name ports} $buses {
       }
     }
     set from_inputs [expr {[llength $sources] ? [join [lsort $sources] ,] : "-"}]
-  } else {
-    set need [worst_need -from $ports]
-    set through "-"
-    set from_inputs "-"
   }
   if {[dict exists $unit_budgets $name]} {
     set budget [dict get $unit_budgets $name]
   } else {
     set budget [expr {$clk_period - $io_max_delay}]
   }
-  puts $out "$::env(UNIT) $direction $name $class $need $through $from_inputs [format %.2f $budget]"
+  puts $out "$::env(UNIT) $direction $name [dict get $classes $name] [dict get $needs $name] $through $from_inputs [format %.2f $budget]"
 }
 close $out
