@@ -1,0 +1,273 @@
+Timing budgets
+==============
+
+The block is laid out unit by unit, so each unit is timed alone against
+``syn/constraint.sdc`` and the paths between units are covered by port
+budgets. The layout flow reads the SDC with ``DESIGN_NAME`` set to the unit
+(``sby_event_builder`` and so on), and ``syn/unit_timing.tcl`` reads the same
+file with the same name, so the unit timing and the layout see the same
+budgets.
+
+Port budgets
+------------
+
+A budget is the part of the 12.5 ns period that a unit's own logic may use on
+a port. An input budget ``B`` is written as an input delay of ``12.5 - B`` and
+an output budget as an output delay of ``12.5 - B``. Every port starts at the
+plain budget of 9.5 ns (3.0 ns of input or output delay), which is safe
+wherever one side of a connection is a flop:
+
+- A registered output is at its flop's clock-to-output time, under 0.5 ns at
+  the slow corner, so the receiver's 9.5 ns leaves more than 2.5 ns for the
+  wire.
+- A registered input needs only the wire and the setup time after the
+  driver's budget.
+
+A connection that passes through logic in both units gets its own pair of
+budgets, and the pair must leave the wire margin:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - rule
+     - value
+   * - driver budget plus receiver budget, at most
+     - 11.5 ns
+   * - wire margin (wire between the units, skew between gated branches)
+     - 1.0 ns
+   * - further allowance for the OR gate of a shared branch in ``sby_top``
+     - 0.5 ns
+
+The minimum delays are not budgeted. Every input keeps 0.5 ns and every
+output -0.2 ns, the hold requirement of the receiving flop.
+
+Connections through logic on both sides
+----------------------------------------
+
+``syn/port_paths.tcl`` sorts every port of every synthesized unit into
+registered and combinational. An output is registered when only buffers lie
+between its flop and the port, and an input is registered when it reaches
+only flops. ``syn/port_budgets.py`` then walks the instance connections of
+``rtl/sby_top.sv`` and lists every connection that is combinational in both
+units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
+both and fails when a pair leaves less than the margin. The list below is its
+output for the current RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 10 10
+
+   * - driver output
+     - receiver input
+     - out (ns)
+     - in (ns)
+   * - ``trigger_mgr.o_alloc_ptr``
+     - ``col_seq.i_alloc_ptr``, ``eoc_buffer.i_alloc_ptr``, ``event_builder.i_alloc_ptr``
+     - 2.0
+     - 9.5
+   * - ``trigger_mgr.o_retire_ptr``
+     - ``col_seq.i_head_ptr``
+     - 2.0
+     - 9.5
+   * - ``trigger_mgr.o_in_flight``
+     - ``regs.i_in_flight``
+     - 3.5
+     - 8.0
+   * - ``trigger_mgr.o_accepted``, ``o_seu_corrected``
+     - ``regs.i_trig_accepted``, ``i_trig_seu``
+     - 7.0
+     - 4.5
+   * - ``trigger_mgr.o_tag_rd_tag``
+     - ``event_builder.i_tag_rd_tag``
+     - 6.5
+     - 5.0
+   * - ``event_builder.o_retire_cnt``
+     - ``trigger_mgr.i_retire_cnt``
+     - 4.5
+     - 7.0
+   * - ``event_builder.o_hit_limit_trunc``
+     - ``regs.i_hit_limit_trunc``
+     - 7.0
+     - 4.5
+   * - ``event_builder.o_valid``, ``o_beat``
+     - ``skid_buffer.i_valid``, ``i_data`` (encoder input)
+     - 4.0
+     - 7.5
+   * - ``event_builder.o_pop``
+     - ``eoc_buffer.i_pop``
+     - 6.5
+     - 5.0
+   * - ``eoc_buffer.o_ent_valid``
+     - ``event_builder.i_ent_valid``
+     - 2.0
+     - 9.5
+   * - ``eoc_buffer.o_empty``
+     - ``event_builder.i_eoc_empty``
+     - 3.0
+     - 8.5
+   * - ``eoc_buffer.o_free_slots``
+     - ``col_seq.i_free_slots``
+     - 4.0
+     - 7.5
+   * - ``col_seq.o_timeouts``, ``o_errors``
+     - ``regs.i_col_timeouts``, ``i_col_errors``
+     - 7.0
+     - 4.5
+   * - ``cmd_decoder.o_reg_addr``, ``o_locked``
+     - ``regs.i_addr``, ``i_cmd_locked``
+     - 2.0
+     - 9.5
+   * - ``regs.o_cfg``
+     - ``col_seq.i_cfg_timeout``, ``i_cfg_watermark``, ``event_builder.i_cfg``,
+       ``lane_distributor.i_service_period``, ``power_ctrl.i_gate_en``
+     - 2.0
+     - 9.5
+   * - ``skid_buffer.o_ready``
+     - ``i_ready`` of the event builder, ToT packer, stream assembler and
+       block splitter
+     - 1.5
+     - 10.0
+   * - ``tot_packer.o_ready``
+     - ``hitmap_encoder.i_ready``
+     - 5.0
+     - 6.5
+   * - ``o_ready`` of the hit-map encoder, stream assembler, block splitter
+       and lane distributor
+     - ``skid_buffer.i_ready``
+     - 9.5
+     - 2.0
+   * - ``lane_distributor.o_fr_valid``, ``o_fr_data``, ``o_fr_ctrl``
+     - ``lane_framer.i_valid``, ``i_data``, ``i_ctrl``
+     - 8.5
+     - 3.0
+   * - ``lane_framer.o_ready``
+     - ``lane_distributor.i_fr_ready``
+     - 4.5
+     - 7.0
+   * - ``lane_framer.o_empty``
+     - ``lane_distributor.i_fr_empty``
+     - 2.0
+     - 9.5
+   * - ``lane_distributor.o_lane_pd``, ``o_rb_full``
+     - ``lane_framer.i_pd``, ``regs.i_rb_full``
+     - 2.0
+     - 9.5
+   * - ``o_clk_req`` of the trigger manager, registers, column sequencer,
+       EoC buffer, event builder and lane framer
+     - ``power_ctrl.i_req``
+     - 10.5
+     - 1.0
+   * - ``o_clk_req`` of the hit-map encoder, ToT packer, skid buffer, stream
+       assembler, block splitter and lane distributor, through an OR in
+       ``sby_top``
+     - ``power_ctrl.i_req``
+     - 10.0
+     - 1.0
+
+Most drivers in the list are a voter or one gate behind a flop, and a 2.0 ns
+output budget lets the receiver keep the plain 9.5 ns. The event inputs of the
+register file are registered before they are counted, so only the clock
+request of ``sby_regs`` sees them within the cycle. Without that register the
+counter adders needed 5.3 to 5.5 ns on these inputs, while the SEU count takes
+6.2 ns in the trigger manager and the column counts pass through the column
+sequencer from the column buses, so neither pair fitted in 11.5 ns.
+
+Units with a path from an input straight to an output (the skid-buffer
+ready chain, the pop from the EoC buffers through the event builder, every
+clock request) are constrained on that path to the sum of the two budgets
+less the period. A chain of such units therefore still fits in one period,
+as shown below. For the pop, the EoC buffer's view valid has 2.0 ns, the event
+builder's path from ``i_ent_valid`` to ``o_pop`` has 9.5 + 6.5 - 12.5 = 3.5 ns
+and the buffer's pop input has 5.0 ns, which leaves 2.0 ns for the two wires.
+
+How unit results compose
+------------------------
+
+Consider a path from a flop in unit A, through logic in A, the wire, logic in
+B, and into a flop in B. Unit timing of A proves that A's part fits its
+output budget, and unit timing of B proves that B's part fits its input
+budget. The two budgets leave the wire margin, so the whole path fits the
+period when the wire and the clock skew between the two branches stay below
+1.0 ns. A path through a third unit C with an input-to-output path adds C's
+constraint, the sum of its two budgets less the period, and one more wire, so
+the margin is kept once per wire. In short, the block meets 12.5 ns at the
+slow corner when every unit shows positive slack in ``make unit-timing`` and
+every wire between two units, with the skew of its two clock branches, stays
+within 1.0 ns after layout.
+
+Per-unit results
+----------------
+
+Worst setup slack of each unit at 12.5 ns, slow corner (1.08 V, 125 C), from
+``make unit-timing``. The units are synthesized alone, before placement and
+without wire load, and the SRAM macro of the EoC buffer is timed with its own
+slow-corner Liberty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 42
+
+   * - unit
+     - slack (ns)
+     - limiting path
+   * - ``sby_regs``
+     - +0.11
+     - ``i_col_errors`` to ``o_clk_req``
+   * - ``sby_power_ctrl``
+     - +0.30
+     - ``i_req`` to ``o_en``
+   * - ``sby_col_seq``
+     - +0.41
+     - ``i_beat_itag`` to ``o_timeouts``
+   * - ``sby_trigger_mgr``
+     - +0.81
+     - flop to ``o_seu_corrected``
+   * - ``sby_lane_framer``
+     - +0.82
+     - ``i_valid`` to ``o_clk_req``
+   * - ``sby_eoc_buffer``
+     - +0.87
+     - ``i_pop`` to ``o_clk_req``
+   * - ``sby_cmd_decoder``
+     - +1.07
+     - flop to ``o_reg_addr``
+   * - ``sby_skid_buffer``
+     - +1.08
+     - flop to ``o_ready``
+   * - ``sby_lane_distributor``
+     - +1.28
+     - flop to ``o_rb_full``
+   * - ``sby_event_builder``
+     - +1.33
+     - ``i_eoc_empty`` to a flop
+   * - ``sby_tot_packer``
+     - +2.28
+     - ``i_ready`` to ``o_ready``
+   * - ``sby_hitmap_encoder``
+     - +3.28
+     - ``i_ready`` to ``o_ready``
+   * - ``sby_stream_assembler``
+     - +4.07
+     - ``i_beat`` to a flop
+   * - ``sby_block_splitter``
+     - +6.70
+     - ``i_ready`` to ``o_ready``
+
+Every one of the 14 units meets 12.5 ns with the budgets, and every
+connection in the list above leaves the margin. The smallest slacks sit on
+ports with tight budgets rather than on paths inside a unit.
+
+Caveats
+-------
+
+- Unit timing maps each unit with ABC at the 12.5 ns clock alone. ABC does not
+  see the port budgets, so a path to a tightly budgeted port may be mapped for
+  area. The layout flow repairs against the SDC.
+- The skid buffer, the lane framer, the EoC buffer and the column sequencer
+  have several instances. Every instance gets the same budgets.
+- The clock requests end at the power controller's clock gates, whose enable
+  must settle before the rising edge. The 1.0 ns receiving budget on
+  ``i_req`` covers one OR gate and the gate's setup time.
+- The gated clocks leave the power controller as ``o_gclk``. They are clocks,
+  not data, so the SDC cuts them from the output delay.
