@@ -261,9 +261,11 @@ ports with tight budgets rather than on paths inside a unit.
 Caveats
 -------
 
-- Unit timing maps each unit with ABC at the 12.5 ns clock alone. ABC does not
-  see the port budgets, so a path to a tightly budgeted port may be mapped for
-  area. The layout flow repairs against the SDC.
+- Unit timing maps each unit with ABC at the 12.5 ns clock alone. ABC takes
+  every input as arriving at the clock edge, so it may place a late port deep
+  in a gate chain. The OR of the status events in ``sby_regs`` is mapped as a
+  chain of 13 gates (2.4 ns), which sets that unit's +0.11 ns.
+  The layout flow repairs against the SDC, which carries the real arrival.
 - The skid buffer, the lane framer, the EoC buffer and the column sequencer
   have several instances. Every instance gets the same budgets.
 - The clock requests end at the power controller's clock gates, whose enable
