@@ -60,7 +60,7 @@ def read_ports(build):
 
 def read_sdc(path):
     values = {}
-    for name in ("clk_period", "wire_margin", "glue_allowance"):
+    for name in ("clk_period", "io_max_delay", "wire_margin", "glue_allowance"):
         match = re.search(rf"^set {name} ([0-9.]+)", path.read_text(), re.M)
         if not match:
             sys.exit(f"{path}: no value for {name}")
@@ -134,6 +134,13 @@ def main():
                 sum_text = f"{total:6.2f}" if total is not None else "     -"
                 print(f"{d_module + '.' + d_port + glue_mark:<48} {r_module + '.' + r_port:<40} "
                       f"{d_budget:>5} {r_budget:>5} {sum_text}  {verdict}")
+    # BUDGETS WITH NO SUCH CONNECTION
+    used = {(key[0], key[1]) for key in seen} | {(key[2], key[3]) for key in seen}
+    plain = f"{period - sdc['io_max_delay']:.2f}"
+    for (module, port), (_direction, _class, _need, budget) in sorted(ports.items()):
+        if budget != plain and (module, port) not in used:
+            print(f"note: {module}.{port} has a {budget} ns budget but no connection "
+                  f"through logic on both sides")
     for module in missing:
         print(f"{module}: FAIL, no port classes in {args.build}/{module}/ports.txt")
         failures += 1
