@@ -38,8 +38,9 @@ def read_top(path):
                 rows.append((module, instance, port, net))
     glue = {}
     for target, expression in re.findall(r"\bassign\s+(\w+)(?:\[[^\]]*\])?\s*=\s*([^;]+);", text):
-        sources = [name for name in re.findall(r"[A-Za-z_]\w*", expression)]
-        glue.setdefault(target, []).extend(sources)
+        logic = re.search(r"[|&^~!?+-]", expression) is not None
+        for source in re.findall(r"[A-Za-z_]\w*", expression):
+            glue.setdefault(target, []).append((source, logic))
     return rows, glue
 
 
@@ -86,21 +87,23 @@ def main():
     # A net built by an assign in sby_top inherits the drivers of its sources,
     # and the OR gates of that assign count as logic on the driving side.
     drivers, receivers = {}, {}
+    failures = 0
     for module, instance, port, net in rows:
-        if port in SKIPPED_PORTS or net in SKIPPED_NETS:
+        if port in SKIPPED_PORTS or net in SKIPPED_NETS or module in missing:
             continue
         entry = ports.get((module, port))
         if entry is None:
+            print(f"{module}.{port}: FAIL, no port class in {args.build}/{module}/ports.txt")
+            failures += 1
             continue
         side = drivers if entry[0] == "output" else receivers
         side.setdefault(net, []).append((module, instance, port, False))
     for target, sources in glue.items():
-        for source in sources:
-            for module, instance, port, _glue in drivers.get(source, []):
-                drivers.setdefault(target, []).append((module, instance, port, True))
+        for source, logic in sources:
+            for module, instance, port, through_glue in drivers.get(source, []):
+                drivers.setdefault(target, []).append((module, instance, port, through_glue or logic))
 
     # CONNECTIONS
-    failures = 0
     print(f"Connections combinational on both sides, budgets in ns at {period} ns "
           f"less a {margin} ns wire margin")
     print(f"{'driver':<48} {'receiver':<40} {'out':>5} {'in':>5} {'sum':>6}  verdict")
