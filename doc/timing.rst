@@ -214,15 +214,15 @@ slow-corner Liberty.
    * - ``sby_regs``
      - +0.11
      - ``i_col_errors`` to ``o_clk_req``
-   * - ``sby_power_ctrl``
-     - +0.30
-     - ``i_req`` to ``o_en``
    * - ``sby_col_seq``
      - +0.41
      - ``i_beat_itag`` to ``o_timeouts``
    * - ``sby_trigger_mgr``
      - +0.81
      - flop to ``o_seu_corrected``
+   * - ``sby_power_ctrl``
+     - +0.57
+     - ``i_req`` to the enable of a clock gate
    * - ``sby_lane_framer``
      - +0.82
      - ``i_valid`` to ``o_clk_req``
@@ -270,6 +270,10 @@ Caveats
   have several instances. Every instance gets the same budgets.
 - The clock requests end at the power controller's clock gates, whose enable
   must settle before the rising edge. The 1.0 ns receiving budget on
-  ``i_req`` covers one OR gate and the gate's setup time.
+  ``i_req`` covers one OR gate and the gate's setup time. The flop that
+  launches a request sits behind its own branch's gate, while the enable is
+  checked at the root clock, so the gate delay and the branch tree come out
+  of the 1.0 ns margin on these connections.
 - The gated clocks leave the power controller as ``o_gclk``. They are clocks,
-  not data, so the SDC cuts them from the output delay.
+  not data, so the SDC cuts them from the output delay. The enables ``o_en``
+  have no receiver in ``sby_top`` and are cut as well.

@@ -22,9 +22,8 @@ set_output_delay -clock i_clk -min $output_min_delay [all_outputs]
 # and the receiver's budgets add up to at most the period less the wire margin,
 # which covers the wire between the units and the skew between their gated clock
 # branches. A clock request that passes the OR gate of a shared branch in
-# sby_top leaves a further glue allowance for that gate. The power controller's
-# o_en is read by the testbench alone, so it keeps half a nanosecond. Only the
-# maximum delay moves, the minimum stays as above.
+# sby_top leaves a further glue allowance for that gate. Only the maximum delay
+# moves, the minimum stays as above.
 set glue_allowance 0.5
 set port_budgets {
   sby_cmd_decoder {
@@ -118,7 +117,6 @@ set port_budgets {
   }
   sby_power_ctrl {
     i_req 1.0
-    o_en 12.0
   }
 }
 
@@ -150,9 +148,11 @@ dict for {name budget} $unit_budgets {
 
 # GATED CLOCKS
 # The power controller's o_gclk outputs are the clocks of the other units, not
-# data, so no output delay applies to them.
+# data, so no output delay applies to them. Its o_en outputs have no receiver in
+# sby_top and are read by the testbench only, so they are not timed either.
 if {$design eq "sby_power_ctrl"} {
   set_false_path -to [bus_ports o_gclk]
+  set_false_path -to [bus_ports o_en]
 }
 
 # PORT LOADS
