@@ -1,5 +1,3 @@
-# Sorts every port of one synthesized unit into registered and combinational,
-# and measures the time the unit's own logic takes on it.
 read_liberty $::env(LIB)
 read_liberty $::env(SRAMLIB)
 read_verilog $::env(NET)

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Synthesizes each unit alone with the slow-corner library and times it with OpenSTA.
-# Usage: unit_timing.sh [unit ...]; prints the worst setup slack per unit at 12.5 ns.
+# Usage: unit_timing.sh [unit ...]; prints the worst setup slack per unit at 12.5 ns and
+# the connections that pass through logic in both units, with their port budgets.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
