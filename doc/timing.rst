@@ -17,9 +17,9 @@ an output budget as an output delay of ``12.5 - B``. Every port starts at the
 plain budget of 9.5 ns (3.0 ns of input or output delay), which is safe
 wherever one side of a connection is a flop:
 
-- A registered output is at its flop's clock-to-output time, under 0.5 ns at
-  the slow corner, so the receiver's 9.5 ns leaves more than 2.5 ns for the
-  wire.
+- A registered output is at its flop's clock-to-output time, 0.27 to 0.43 ns
+  at the slow corner in ``make unit-timing``, so the receiver's 9.5 ns leaves
+  more than 2.5 ns for the wire.
 - A registered input needs only the wire and the setup time after the
   driver's budget.
 
@@ -39,8 +39,9 @@ budgets, and the pair must leave the wire margin:
    * - further allowance for the OR gate of a shared branch in ``sby_top``
      - 0.5 ns
 
-The minimum delays are not budgeted. Every input keeps 0.5 ns and every
-output -0.2 ns, the hold requirement of the receiving flop.
+The minimum delays are not budgeted. Every input keeps a minimum delay of
+0.5 ns and every output -0.2 ns, which holds the data 0.2 ns after the edge at
+the receiving flop.
 
 Connections through logic on both sides
 ----------------------------------------
@@ -51,8 +52,8 @@ between its flop and the port, and an input is registered when it reaches
 only flops. ``syn/port_budgets.py`` then walks the instance connections of
 ``rtl/sby_top.sv`` and lists every connection that is combinational in both
 units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
-both and fails when a pair leaves less than the margin. The list below is its
-output for the current RTL.
+both and fails when a pair leaves less than the margin. For the current RTL it
+lists 53 connections, grouped below by budget.
 
 .. list-table::
    :header-rows: 1
@@ -176,8 +177,8 @@ sequencer from the column buses, so neither pair fitted in 11.5 ns.
 Units with a path from an input straight to an output (the skid-buffer
 ready chain, the pop from the EoC buffers through the event builder, every
 clock request) are constrained on that path to the sum of the two budgets
-less the period. A chain of such units therefore still fits in one period,
-as shown below. For the pop, the EoC buffer's view valid has 2.0 ns, the event
+less the period, so a chain of such units still fits in one period. For the
+pop, the EoC buffer's view valid has 2.0 ns, the event
 builder's path from ``i_ent_valid`` to ``o_pop`` has 9.5 + 6.5 - 12.5 = 3.5 ns
 and the buffer's pop input has 5.0 ns, which leaves 2.0 ns for the two wires.
 
@@ -217,12 +218,12 @@ slow-corner Liberty.
    * - ``sby_col_seq``
      - +0.41
      - ``i_beat_itag`` to ``o_timeouts``
-   * - ``sby_trigger_mgr``
-     - +0.81
-     - flop to ``o_seu_corrected``
    * - ``sby_power_ctrl``
      - +0.57
      - ``i_req`` to the enable of a clock gate
+   * - ``sby_trigger_mgr``
+     - +0.81
+     - flop to ``o_seu_corrected``
    * - ``sby_lane_framer``
      - +0.82
      - ``i_valid`` to ``o_clk_req``
