@@ -22,18 +22,22 @@ set_output_delay -clock i_clk -min $output_min_delay [all_outputs]
 # and the receiver's budgets add up to at most the period less the wire margin,
 # which covers the wire between the units and the skew between their gated clock
 # branches. A clock request that passes the OR gate of a shared branch in
-# sby_top leaves a further glue allowance for that gate. Only the maximum delay
-# moves, the minimum stays as above.
+# sby_top leaves a further glue allowance for that gate. A driver through logic
+# gets 3.0 ns at least, because after clock tree synthesis a unit's own clock
+# latency, near 1 ns, counts against its outputs and for its inputs. The voted
+# outputs of the triplicated registers keep 2.0 ns, since their voter takes about
+# 1 ns before placement. Only the maximum delay moves, the minimum stays as above.
 set glue_allowance 0.5
 set port_budgets {
   sby_cmd_decoder {
-    o_reg_addr 2.0
-    o_locked 2.0
+    o_reg_addr 3.0
+    o_locked 3.0
   }
   sby_event_builder {
+    i_ent_valid 8.5
     i_eoc_empty 8.5
     i_tag_rd_tag 5.0
-    i_ready 10.0
+    i_ready 9.0
     o_pop 6.5
     o_retire_cnt 4.5
     o_hit_limit_trunc 7.0
@@ -52,12 +56,15 @@ set port_budgets {
     o_clk_req 10.5
   }
   sby_regs {
+    i_addr 8.5
     i_in_flight 8.0
     i_trig_accepted 4.5
     i_col_timeouts 4.5
     i_col_errors 4.5
     i_hit_limit_trunc 4.5
     i_trig_seu 4.5
+    i_cmd_locked 8.5
+    i_rb_full 8.5
     o_cfg 2.0
     o_clk_req 10.5
   }
@@ -70,7 +77,7 @@ set port_budgets {
   sby_eoc_buffer {
     i_pop 5.0
     o_free_slots 4.0
-    o_ent_valid 2.0
+    o_ent_valid 3.0
     o_empty 3.0
     o_clk_req 10.5
   }
@@ -78,7 +85,7 @@ set port_budgets {
     i_valid 7.5
     i_data 7.5
     i_ready 2.0
-    o_ready 1.5
+    o_ready 2.5
     o_clk_req 10.0
   }
   sby_hitmap_encoder {
@@ -86,33 +93,35 @@ set port_budgets {
     o_clk_req 10.0
   }
   sby_tot_packer {
-    i_ready 10.0
+    i_ready 9.0
     o_ready 5.0
     o_clk_req 10.0
   }
   sby_stream_assembler {
-    i_ready 10.0
+    i_ready 9.0
     o_clk_req 10.0
   }
   sby_block_splitter {
-    i_ready 10.0
+    i_ready 9.0
     o_clk_req 10.0
   }
   sby_lane_distributor {
     i_fr_ready 7.0
-    o_rb_full 2.0
+    i_fr_empty 8.5
+    o_rb_full 3.0
     o_fr_valid 8.5
     o_fr_data 8.5
     o_fr_ctrl 8.5
-    o_lane_pd 2.0
+    o_lane_pd 3.0
     o_clk_req 10.0
   }
   sby_lane_framer {
     i_valid 3.0
     i_data 3.0
     i_ctrl 3.0
+    i_pd 8.5
     o_ready 4.5
-    o_empty 2.0
+    o_empty 3.0
     o_clk_req 10.5
   }
   sby_power_ctrl {
