@@ -101,8 +101,8 @@ lists 53 connections, grouped below by budget.
      - 5.0
    * - ``eoc_buffer.o_ent_valid``
      - ``event_builder.i_ent_valid``
-     - 2.0
-     - 9.5
+     - 3.0
+     - 8.5
    * - ``eoc_buffer.o_empty``
      - ``event_builder.i_eoc_empty``
      - 3.0
@@ -117,8 +117,8 @@ lists 53 connections, grouped below by budget.
      - 4.5
    * - ``cmd_decoder.o_reg_addr``, ``o_locked``
      - ``regs.i_addr``, ``i_cmd_locked``
-     - 2.0
-     - 9.5
+     - 3.0
+     - 8.5
    * - ``regs.o_cfg``
      - ``col_seq.i_cfg_timeout``, ``i_cfg_watermark``, ``event_builder.i_cfg``,
        ``lane_distributor.i_service_period``, ``power_ctrl.i_gate_en``
@@ -127,8 +127,8 @@ lists 53 connections, grouped below by budget.
    * - ``skid_buffer.o_ready``
      - ``i_ready`` of the event builder, ToT packer, stream assembler and
        block splitter
-     - 1.5
-     - 10.0
+     - 2.5
+     - 9.0
    * - ``tot_packer.o_ready``
      - ``hitmap_encoder.i_ready``
      - 5.0
@@ -148,12 +148,12 @@ lists 53 connections, grouped below by budget.
      - 7.0
    * - ``lane_framer.o_empty``
      - ``lane_distributor.i_fr_empty``
-     - 2.0
-     - 9.5
+     - 3.0
+     - 8.5
    * - ``lane_distributor.o_lane_pd``, ``o_rb_full``
      - ``lane_framer.i_pd``, ``regs.i_rb_full``
-     - 2.0
-     - 9.5
+     - 3.0
+     - 8.5
    * - ``o_clk_req`` of the trigger manager, registers, column sequencer,
        EoC buffer, event builder and lane framer
      - ``power_ctrl.i_req``
@@ -166,8 +166,11 @@ lists 53 connections, grouped below by budget.
      - 10.0
      - 1.0
 
-Most drivers in the list are a voter or one gate behind a flop, and a 2.0 ns
-output budget lets the receiver keep the plain 9.5 ns. The event inputs of the
+Most drivers in the list are a voter or one gate behind a flop. The voted
+outputs of the triplicated registers get 2.0 ns and their receivers keep the
+plain 9.5 ns. Every other driver through logic gets 3.0 ns at least, because
+after clock tree synthesis a unit's own clock latency (0.94 ns in the trigger
+manager's layout) counts against its outputs and for its inputs. The event inputs of the
 register file are registered before they are counted, so only the clock
 request of ``sby_regs`` sees them within the cycle. Without that register the
 counter adders needed 5.3 to 5.5 ns on these inputs, while the SEU count takes
@@ -178,8 +181,8 @@ Units with a path from an input straight to an output (the skid-buffer
 ready chain, the pop from the EoC buffers through the event builder, every
 clock request) are constrained on that path to the sum of the two budgets
 less the period, so a chain of such units still fits in one period. For the
-pop, the EoC buffer's view valid has 2.0 ns, the event
-builder's path from ``i_ent_valid`` to ``o_pop`` has 9.5 + 6.5 - 12.5 = 3.5 ns
+pop, the EoC buffer's view valid has 3.0 ns, the event
+builder's path from ``i_ent_valid`` to ``o_pop`` has 8.5 + 6.5 - 12.5 = 2.5 ns
 and the buffer's pop input has 5.0 ns, which leaves 2.0 ns for the two wires.
 
 How unit results compose
@@ -215,6 +218,9 @@ slow-corner Liberty.
    * - ``sby_regs``
      - +0.11
      - ``i_col_errors`` to ``o_clk_req``
+   * - ``sby_event_builder``
+     - +0.38
+     - ``i_ready`` to ``o_retire_cnt``
    * - ``sby_col_seq``
      - +0.41
      - ``i_beat_itag`` to ``o_timeouts``
@@ -230,29 +236,26 @@ slow-corner Liberty.
    * - ``sby_eoc_buffer``
      - +0.87
      - ``i_pop`` to ``o_clk_req``
-   * - ``sby_cmd_decoder``
-     - +1.07
-     - flop to ``o_reg_addr``
    * - ``sby_skid_buffer``
-     - +1.08
-     - flop to ``o_ready``
-   * - ``sby_lane_distributor``
-     - +1.28
-     - flop to ``o_rb_full``
-   * - ``sby_event_builder``
-     - +1.33
-     - ``i_eoc_empty`` to a flop
+     - +1.16
+     - ``i_ready`` to a flop
    * - ``sby_tot_packer``
-     - +2.28
+     - +1.28
      - ``i_ready`` to ``o_ready``
+   * - ``sby_lane_distributor``
+     - +1.63
+     - ``i_fr_ready`` to ``o_fr_valid``
+   * - ``sby_cmd_decoder``
+     - +2.07
+     - flop to ``o_reg_addr``
    * - ``sby_hitmap_encoder``
      - +3.28
      - ``i_ready`` to ``o_ready``
    * - ``sby_stream_assembler``
-     - +4.07
-     - ``i_beat`` to a flop
+     - +4.00
+     - ``i_ready`` to ``o_ready``
    * - ``sby_block_splitter``
-     - +6.70
+     - +5.70
      - ``i_ready`` to ``o_ready``
 
 Every one of the 14 units meets 12.5 ns with the budgets, and every
