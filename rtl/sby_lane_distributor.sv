@@ -97,7 +97,7 @@ module sby_lane_distributor
   assign rb_waiting   = (rb_count_r != '0);
   assign rb_due       = rb_waiting && (service_r >= i_service_period);
   assign rb_pick      = rb_due || !i_valid;
-  assign fmt_differs  = i_block.first && (i_block.fmt != fmt_r);
+  assign fmt_differs  = i_valid && i_block.first && (i_block.fmt != fmt_r);
 
   assign send_rb      = !change_r && rb_waiting && rb_pick && lane_free;
   assign send_data    = !change_r && i_valid && !rb_due && !fmt_differs && lane_free;
@@ -238,6 +238,11 @@ module sby_lane_distributor
 
   a_input_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |=> i_valid && $stable(i_block));
+  // The skid buffer in front does not reset its payload, so ready must come
+  // from own state alone while i_valid is low.
+  a_ready_without_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_valid |-> (o_ready == (!change_r && !rb_due && lane_free)));
   a_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fr_valid & ~i_fr_ready) == '0);
   a_deal_one_lane :

@@ -356,6 +356,7 @@ module fv_lane_distributor
   logic readback_ok;
   logic progress_ok;
   logic pair_ok;
+  logic idle_ready_ok;
 
   assign accept_pushes = !accept || (data_deal && fr_data[0] == block.data);
 
@@ -404,6 +405,10 @@ module fv_lane_distributor
 
   assign pair_ok = (!entered_r[1] || entered_r[0]) &&
       (!left_r[1] || left_r[0] || lane_r[1] != lane_r[0]);
+
+  // Ready while i_valid is low follows the distributor's own state, never the block.
+  assign idle_ready_ok = i_valid || (ready == (!u_distributor.change_r && !u_distributor.rb_due &&
+      u_distributor.lane_free));
 
   // PROPERTIES
 `ifdef FORMAL
@@ -481,6 +486,8 @@ module fv_lane_distributor
   assert property (@(posedge i_clk) !live_r || !i_rst_n || power_ok);
   a_reset_lanes :
   assert property (@(posedge i_clk) !live_r || i_rst_n || lane_valid == '0);
+  a_ready_without_block :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || idle_ready_ok);
 `endif
 
   c_pair_two_lanes :
@@ -503,6 +510,8 @@ module fv_lane_distributor
   assert property (@(posedge i_clk) disable iff (!i_rst_n) power_ok);
   a_reset_lanes :
   assert property (@(posedge i_clk) !i_rst_n |-> lane_valid == '0);
+  a_ready_without_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_ready_ok);
   a_readback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) readback_ok);
   a_progress :
