@@ -20,6 +20,18 @@ for sbyfile in "${root}"/dv/formal/*/*.sby; do
   [[ " ${order} " == *" $(basename "${sbyfile}" .sby) "* ]] || files+=("${sbyfile}")
 done
 
+# Every task runs in its own work folder, so up to FORMAL_JOBS of them run at once.
+jobs=${FORMAL_JOBS:-$(nproc)}
+names=()
+kinds=()
+
+run_task() {
+  local dir=$1 name=$2 work=$3
+  shift 3
+  (cd "${dir}" && timeout "${limit}" sby -f -d "${work}" "$@") >"${out}/${name//\//_}.log" 2>&1
+  echo $? >"${out}/${name//\//_}.rc"
+}
+
 for sbyfile in "${files[@]}"; do
   dir=$(dirname "${sbyfile}")
   check=$(basename "${sbyfile}" .sby)
@@ -47,27 +59,37 @@ for sbyfile in "${files[@]}"; do
       cover:*) kind="cover depth ${depth}" ;;
       *) kind="${mode} depth ${depth}" ;;
     esac
+    names+=("${name}")
+    kinds+=("${kind}")
 
-    (cd "${dir}" && timeout "${limit}" sby -f -d "${work}" "$(basename "${sbyfile}")" "${args[@]}") \
-      >"${out}/${name//\//_}.log" 2>&1
-    rc=$?
-    status=$(cat "${work}/status" 2>/dev/null | awk '{print $1}')
-    if [[ ${rc} -eq 0 && "${status}" == "PASS" ]]; then
-      echo "PASS ${name} ${kind}"
-      pass=$((pass + 1))
-    else
-      if [[ ${rc} -eq 124 ]]; then
-        reason="timeout after ${limit} s"
-      else
-        reason=$(grep -m1 -E 'failed assertion|unreached cover|ERROR' "${out}/${name//\//_}.log" |
-          sed -E 's/^SBY [0-9:]+ \[[^]]*\] //; s/summary: *//' | cut -c1-160)
-        reason=${reason:-${status:-no status}}
-        [[ "${status}" == "UNKNOWN" ]] && reason="undecided, ${reason}"
-      fi
-      echo "FAIL ${name} ${kind}: ${reason}"
-      fail=$((fail + 1))
-    fi
+    rm -rf "${work}" "${out}/${name//\//_}.rc"
+    while [[ $(jobs -r | wc -l) -ge ${jobs} ]]; do wait -n; done
+    run_task "${dir}" "${name}" "${work}" "$(basename "${sbyfile}")" "${args[@]}" &
   done
+done
+wait
+
+for index in "${!names[@]}"; do
+  name=${names[${index}]}
+  kind=${kinds[${index}]}
+  work="${out}/${name//\//_}"
+  rc=$(cat "${out}/${name//\//_}.rc" 2>/dev/null || echo 255)
+  status=$(cat "${work}/status" 2>/dev/null | awk '{print $1}')
+  if [[ ${rc} -eq 0 && "${status}" == "PASS" ]]; then
+    echo "PASS ${name} ${kind}"
+    pass=$((pass + 1))
+  else
+    if [[ ${rc} -eq 124 ]]; then
+      reason="timeout after ${limit} s"
+    else
+      reason=$(grep -m1 -E 'failed assertion|unreached cover|ERROR' "${out}/${name//\//_}.log" |
+        sed -E 's/^SBY [0-9:]+ \[[^]]*\] //; s/summary: *//' | cut -c1-160)
+      reason=${reason:-${status:-no status}}
+      [[ "${status}" == "UNKNOWN" ]] && reason="undecided, ${reason}"
+    fi
+    echo "FAIL ${name} ${kind}: ${reason}"
+    fail=$((fail + 1))
+  fi
 done
 
 echo "${pass} passed, ${fail} failed"
