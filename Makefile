@@ -8,11 +8,13 @@ SIM_F := rtl/sby_sim.f
 VERILATOR := verilator
 # Compiled at -O0: the builds dominate the run time, the runs are short.
 SIM_JOBS ?= 0
+# Models built at once by make test
+BUILD_JOBS ?= 5
 SIM_FLAGS := --binary --assert --timing -j $(SIM_JOBS) -Wno-fatal --x-assign unique --x-initial unique \
 	-CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler
 
-.PHONY: all lint elab test test-model builds build-top test-list mutants formal synth netlist-sim power pnr flop-counts flop-check unit-timing coverage clean
+.PHONY: all lint elab test test-model builds cov-builds build-top build-cov-top test-list mutants formal synth netlist-sim power pnr flop-counts flop-check unit-timing coverage clean
 
 all: lint elab test
 
@@ -30,17 +32,31 @@ elab:
 	@echo "elab: no unintended latch, loop, undriven or multiply driven net"
 
 # TESTS
-# The testbenches build in parallel, then every test of the list runs.
-test: test-model flop-check
-	@$(MAKE) --no-print-directory -j5 builds
-	@$(MAKE) --no-print-directory test-list
-	@./dv/run_tests.sh $(BUILD)/tests.list dv/tests/known_failures.txt
+# Every test runs once, on the models built for coverage, and make coverage reads
+# the same runs. The runs are redone only when a source or the test list changes.
+COV := $(BUILD)/cov
+COV_FLAGS := --coverage-line --coverage-expr --coverage-user
+SIM_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/sim/*.sv dv/tb/* dv/unit/*/* dv/model/*) Makefile
+TEST_SOURCES := $(SIM_SOURCES) dv/tests/top_tests.txt dv/tests/known_failures.txt dv/run_tests.sh
+
+test: $(BUILD)/test.done
+	@cat $(BUILD)/test_report.txt
+	@tail -1 $(BUILD)/test_report.txt | grep -qE "^[0-9]+ passed, 0 failed$$"
 
 $(BUILD)/model/test_model: dv/model/test_model.c dv/model/sby_model.c dv/model/sby_model.h
 	@mkdir -p $(dir $@)
 	gcc -O2 -std=c11 -Wall -Wextra -Werror -o $@ dv/model/test_model.c dv/model/sby_model.c
 
 test-model: $(BUILD)/model/test_model
+
+# A build that fails shows up as the failure of each of its tests.
+$(BUILD)/test.done: $(TEST_SOURCES) | test-model flop-check
+	@rm -f $@
+	@$(MAKE) --no-print-directory -k -j$(BUILD_JOBS) cov-builds || true
+	@$(MAKE) --no-print-directory SIM_DIR=$(COV) COV_DAT=$(COV)/dat test-list
+	@rm -rf $(COV)/dat && mkdir -p $(COV)/dat
+	@./dv/run_tests.sh $(BUILD)/tests.list dv/tests/known_failures.txt >$(BUILD)/test_report.txt || true
+	@touch $@
 
 define unit_build
 build-unit-$(1):
@@ -49,6 +65,13 @@ build-unit-$(1):
 	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/unit/$(1) -f $(SIM_F) -f dv/unit/$(1)/files.f \
 	  --top-module tb_$(1) >$(BUILD)/unit_$(1).build.log 2>&1 \
 	  || { echo "build of tb_$(1) failed, see $(BUILD)/unit_$(1).build.log"; tail -20 $(BUILD)/unit_$(1).build.log; exit 1; }
+
+build-cov-unit-$(1):
+	@mkdir -p $(COV)/unit/$(1)
+	@echo "building tb_$(1) for coverage"
+	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -Mdir $(COV)/unit/$(1) -f $(SIM_F) -f dv/unit/$(1)/files.f \
+	  --top-module tb_$(1) >$(COV)/unit_$(1).build.log 2>&1 \
+	  || { echo "build of tb_$(1) failed, see $(COV)/unit_$(1).build.log"; tail -20 $(COV)/unit_$(1).build.log; exit 1; }
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_build,$(u))))
 
@@ -59,17 +82,33 @@ build-top:
 	  >$(BUILD)/top.build.log 2>&1 \
 	  || { echo "build of tb_top failed, see $(BUILD)/top.build.log"; tail -20 $(BUILD)/top.build.log; exit 1; }
 
+build-cov-top:
+	@mkdir -p $(COV)/top
+	@echo "building tb_top for coverage"
+	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -Mdir $(COV)/top -f $(SIM_F) -f dv/tb/sim.f --top-module tb_top \
+	  >$(COV)/top.build.log 2>&1 \
+	  || { echo "build of tb_top failed, see $(COV)/top.build.log"; tail -20 $(COV)/top.build.log; exit 1; }
+
+# Plain models for running single tests by hand
 builds: $(addprefix build-unit-,$(UNITS)) build-top
 
+cov-builds: build-cov-top $(addprefix build-cov-unit-,$(UNITS))
+
+# The test list runs the models of SIM_DIR, and writes coverage data to COV_DAT when it is set.
+SIM_DIR ?= $(BUILD)
+COV_DAT ?=
 test-list:
 	@mkdir -p $(BUILD)
 	@echo "model $(BUILD)/model/test_model && echo 'TEST model PASS'" > $(BUILD)/tests.list
 	@for u in $(UNITS); do for s in 1 2 3; do \
-	  echo "unit_$${u}_s$$s $(BUILD)/unit/$$u/Vtb_$$u +verilator+rand+reset+2 +verilator+seed+$$s +SEED=$$s" >> $(BUILD)/tests.list; \
+	  echo "unit_$${u}_s$$s $(SIM_DIR)/unit/$$u/Vtb_$$u +verilator+rand+reset+2 +verilator+seed+$$s +SEED=$$s" \
+	    "$(if $(COV_DAT),+verilator+coverage+file+$(COV_DAT)/unit_$${u}_s$$s.dat)" >> $(BUILD)/tests.list; \
 	done; done
 	@while read -r name seed args; do \
 	  [[ -z "$$name" || "$$name" == \#* ]] && continue; \
-	  echo "top_$${name}_s$$seed $(BUILD)/top/Vtb_top +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $$args" >> $(BUILD)/tests.list; \
+	  echo "top_$${name}_s$$seed $(SIM_DIR)/top/Vtb_top +TEST=$$name +SEED=$$seed +verilator+rand+reset+2" \
+	    "+verilator+seed+$$seed $$args $(if $(COV_DAT),+verilator+coverage+file+$(COV_DAT)/top_$${name}_s$$seed.dat)" \
+	    >> $(BUILD)/tests.list; \
 	done < dv/tests/top_tests.txt
 
 # MUTANTS
@@ -110,8 +149,8 @@ pnr:
 	./syn/pnr.sh
 
 # COVERAGE
-coverage:
-	bash dv/coverage/run_coverage.sh
+coverage: $(BUILD)/test.done
+	@bash dv/coverage/run_coverage.sh
 
 # FORMAL
 formal:

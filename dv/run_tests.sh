@@ -5,12 +5,14 @@ set -u
 list=$1
 known=$2
 jobs=${TEST_JOBS:-$(nproc)}
+# Coverage-instrumented runs take up to four times as long as plain ones.
+limit=${TEST_LIMIT:-3600}
 mkdir -p build/logs
 
 run_one() {
   local name=$1
   shift
-  timeout 1200 bash -c "$*" </dev/null >"build/logs/${name}.log" 2>&1
+  timeout "${limit}" bash -c "$*" </dev/null >"build/logs/${name}.log" 2>&1
   echo $? >"build/logs/${name}.rc"
 }
 
@@ -37,6 +39,9 @@ for name in "${names[@]}"; do
   elif grep -qx -e "${name}" -e "${base}" "${known}" 2>/dev/null; then
     echo "KNOWN-FAIL ${name} (in the known issues): $(grep -m1 -E 'FAIL|Error|fatal' "${log}" | cut -c1-160)"
     known_fail=$((known_fail + 1))
+  elif [[ ${rc} -eq 124 ]]; then
+    echo "FAIL ${name}: time-out after ${limit} s"
+    fail=$((fail + 1))
   else
     echo "FAIL ${name} (rc ${rc}): $(grep -m1 -E 'FAIL|Error|fatal' "${log}" | cut -c1-200)"
     fail=$((fail + 1))

@@ -8,8 +8,9 @@ import sys
 TARGET = 90.0
 COVER_FILE = "dv/tb/sby_tb_cover.sv"
 
-merged, exclude_path, out_dir, failed = sys.argv[1:]
-failed = int(failed)
+merged, exclude_path, out_dir, missing_data = sys.argv[1:]
+missing_data = int(missing_data)
+bad_exclusions = 0
 
 # EXCLUSIONS
 # An RTL line range is "file first-last reason", a cover point is "cover name reason".
@@ -27,12 +28,12 @@ with open(exclude_path) as handle:
         match = re.fullmatch(r"(\d+)(?:-(\d+))?", fields[1]) if len(fields) == 3 else None
         if not match:
             print(f"coverage: {exclude_path}:{number}: expected 'file first-last reason' or 'cover name reason'")
-            failed = 1
+            bad_exclusions += 1
             continue
         first, last = int(match.group(1)), int(match.group(2) or match.group(1))
         if not os.path.isfile(fields[0]) or last < first or last > sum(1 for _ in open(fields[0])):
             print(f"coverage: {exclude_path}:{number}: no lines {first}-{last} in {fields[0]}")
-            failed = 1
+            bad_exclusions += 1
             continue
         line_rules.append([fields[0], first, last, fields[2], 0, 0])
 
@@ -130,7 +131,7 @@ missing = [label for label in unhit if label not in point_rules]
 for label in sorted(point_rules):
     if label not in cover_points:
         print(f"coverage: exclusion of cover point {label}, which does not exist")
-        failed = 1
+        bad_exclusions += 1
     elif cover_points[label] > 0:
         print(f"coverage: warning, excluded cover point {label} was hit {cover_points[label]} times")
 for label in waived:
@@ -150,4 +151,17 @@ print(f"coverage: {figure:.1f} % of line and branch points (target {TARGET:.0f} 
 print(f"cover points: {len(cover_points) - len(unhit)} of {len(cover_points)} hit, "
       f"{len(waived)} unhit and excluded, {len(missing)} unhit and not excluded")
 print(f"report in {out_dir}/report.txt, uncovered RTL points in {out_dir}/uncovered.txt")
-sys.exit(1 if failed or figure < TARGET or missing else 0)
+
+# RULES
+rules = [
+    (missing_data == 0, f"every passing test wrote coverage data ({missing_data} did not)"),
+    (figure >= TARGET, f"line and branch coverage {figure:.1f} %, at least {TARGET:.0f} %"),
+    (bad_exclusions == 0, f"every exclusion names existing lines or cover points and a reason "
+                          f"({bad_exclusions} do not)"),
+    (not missing, f"every cover point hit or excluded with a reason ({len(missing)} are not)"),
+]
+for passed, text in rules:
+    print(f"{'PASS' if passed else 'FAIL'} coverage rule: {text}")
+failures = sum(not passed for passed, _ in rules)
+print(f"{len(rules) - failures} passed, {failures} failed")
+sys.exit(1 if failures else 0)
