@@ -113,7 +113,7 @@ test-list:
 
 # MUTANTS
 mutants:
-	./dv/mutants/run_mutants.sh
+	@SIM_FLAGS='$(SIM_FLAGS)' python3 dv/mutants/run_mutants.py $(MUTANTS)
 
 # SYNTHESIS AND FLOP ACCOUNTING (outside the per-landing CI)
 synth:
