@@ -24,8 +24,8 @@ SEEDS = (1, 2)
 # The Makefile's simulation flags, with two compile threads per build
 SIM_FLAGS = re.sub(r"-j \d+", "-j 2", os.environ.get("SIM_FLAGS", ""))
 
-# The select function is impure to Verilator only as a DPI call, so it reads the
-# environment once and every later call returns the same number.
+# The select is a DPI function, so Verilator cannot fold it away. It reads
+# SBY_MUTANT once and returns that number on every later call.
 SELECT_PKG = """package sby_mutant_pkg;
   import "DPI-C" pure function int sby_mutant_id();
 endpackage
