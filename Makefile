@@ -35,7 +35,7 @@ elab:
 # Every test runs once, on the models built for coverage, and make coverage reads
 # the same runs. The runs are redone only when a source or the test list changes.
 COV := $(BUILD)/cov
-COV_FLAGS := --coverage-line --coverage-expr --coverage-user
+COV_FLAGS := --coverage-line --coverage-user
 SIM_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/sim/*.sv dv/tb/* dv/unit/*/* dv/model/*) Makefile
 TEST_SOURCES := $(SIM_SOURCES) dv/tests/top_tests.txt dv/tests/known_failures.txt dv/run_tests.sh
 

@@ -55,7 +55,7 @@ with open(merged, encoding="latin-1") as handle:
                 label = keys.get("h", "")
                 cover_points[label if kind == "covergroup" else label.rsplit(".", 1)[-1]] += count
             continue
-        if kind not in ("line", "branch", "expr") or not re.fullmatch(r"rtl/[^/]+\.sv", name):
+        if kind not in ("line", "branch") or not re.fullmatch(r"rtl/[^/]+\.sv", name):
             continue
         point = (name, int(keys.get("l", 0)), kind, keys.get("o", ""), keys.get("S", ""))
         raw[(keys.get("h", ""), point)].append((int(keys.get("n", 0)), count))
@@ -77,7 +77,7 @@ for point, count in hits.items():
         continue
     stats[name][kind + "_total"] += 1
     stats[name][kind + "_hit"] += count > 0
-    if count == 0 and kind != "expr":
+    if count == 0:
         uncovered[name].append(point)
 
 
@@ -92,15 +92,14 @@ for counts in stats.values():
 with open(os.path.join(out_dir, "report.txt"), "w") as out:
     out.write("Line and branch coverage of rtl/*.sv (Verilator --coverage-line). 'line' counts every\n")
     out.write("statement block, case item and elsif arm, 'branch' each arm of if/else and ?:.\n")
-    out.write(f"Expression coverage is for information. Target: {TARGET:.0f} % of line plus branch points.\n\n")
-    out.write(f"{'file':34} {'line':>11} {'branch':>11} {'line+branch':>17} {'expression':>11}\n")
+    out.write(f"Target: {TARGET:.0f} % of line plus branch points.\n\n")
+    out.write(f"{'file':34} {'line':>11} {'branch':>11} {'line+branch':>17}\n")
     for name, counts in sorted(stats.items()) + [("overall", total)]:
         hit = counts["line_hit"] + counts["branch_hit"]
         points = counts["line_total"] + counts["branch_total"]
         out.write(f"{name:34} {counts['line_hit']:>5}/{counts['line_total']:<5} "
                   f"{counts['branch_hit']:>5}/{counts['branch_total']:<5} "
-                  f"{hit:>5}/{points:<5} {percent(hit, points):5.1f} % "
-                  f"{counts['expr_hit']:>5}/{counts['expr_total']:<5}\n")
+                  f"{hit:>5}/{points:<5} {percent(hit, points):5.1f} %\n")
     out.write("\nRTL exclusions (points removed, of which hit):\n")
     for name, first, last, reason, removed, hit in line_rules:
         out.write(f"  {name}:{first}-{last} {removed} ({hit}) {reason}\n")
@@ -145,8 +144,7 @@ if points == 0 or not cover_points:
     print("coverage: no RTL points or no cover points found")
     sys.exit(1)
 figure = percent(hit, points)
-print(f"line {total['line_hit']}/{total['line_total']}, branch {total['branch_hit']}/{total['branch_total']}, "
-      f"expression {total['expr_hit']}/{total['expr_total']} (not targeted)")
+print(f"line {total['line_hit']}/{total['line_total']}, branch {total['branch_hit']}/{total['branch_total']}")
 print(f"coverage: {figure:.1f} % of line and branch points (target {TARGET:.0f} %)")
 print(f"cover points: {len(cover_points) - len(unhit)} of {len(cover_points)} hit, "
       f"{len(waived)} unhit and excluded, {len(missing)} unhit and not excluded")
