@@ -11,7 +11,8 @@ export SDC_FILE = $(SBY_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
 # The triplicated copies rely on the keep_hierarchy attribute of sby_tmr_copy,
-# which the flat synthesis honours, so no module list is needed here.
+# which the flat synthesis honours, so no module list is needed here. The
+# whole-block run of syn/synth.sh overrides the hierarchy settings.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0

@@ -29,13 +29,14 @@ for file in "${netlist}" "${stdcell_lib}" "${sram_lib}" "${cell_verilog}/sg13g2_
 done
 mkdir -p "${out}"
 
-# FLAT MODEL FOR VERILATOR
+# CELL MODELS FOR VERILATOR
 # Verilator takes neither the PDK's sequential primitives nor, in useful
-# time, half a million cell instances in one module. Yosys therefore models
-# the cells from their Liberty functions and flattens them into the netlist,
-# joining names with a slash so that the VCD names match the netlist pins.
-# The gating cell has no Liberty function and the SRAM is a macro, so both
-# stay instances of their own models.
+# time, half a million cell instances. Yosys therefore models the cells from
+# their Liberty functions and flattens them into the unit modules, joining
+# names with a slash so that the VCD names match the netlist pins. The
+# gating cell has no Liberty function and the SRAM is a macro, so both stay
+# instances of their own models. Every net is traced, the synthesized ones
+# with a leading underscore too, so that the power run finds them.
 stale=yes
 if [[ -f "${out}/top/Vtb_top" ]]; then
   stale=$(find "${netlist}" dv/tb dv/model dv/gls -newer "${out}/top/Vtb_top" | head -n 1)
@@ -46,7 +47,7 @@ if [[ -n "${stale}" ]]; then
     read_verilog ${netlist}; hierarchy -check -top sby_top; flatten -separator / -noscopeinfo; \
     write_verilog -noattr ${out}/sby_top_flat.v" >/dev/null || fail "Yosys could not flatten the netlist"
   echo "netlist-sim: building tb_top on the netlist, log in ${out}/top.build.log"
-  nice -n 10 verilator --binary --assert --timing --trace -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  nice -n 10 verilator --binary --assert --timing --trace --trace-underscore -j 2 -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -DSBY_NETLIST +incdir+dv/gls \
     -CFLAGS "-O0 -I${PWD}/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -Mdir "${out}/top" rtl/sby_pkg.sv dv/gls/sg13g2_slgcp_1.sv "${sram_model}" "${out}/sby_top_flat.v" \

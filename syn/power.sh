@@ -12,6 +12,7 @@ netlist=build/syn/results/ihp-sg13g2/sby_top/base/1_2_yosys.v
 stdcell_lib=${FLOW_HOME}/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 sram_lib=${PDK_ROOT}/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_256x64_c2_bm_bist_typ_1p20V_25C.lib
 window=4000
+annotated_floor=90
 cases=("power_low_occ 1e-6" "power_high_occ 1e-3")
 
 fail() {
@@ -50,11 +51,20 @@ for entry in "${cases[@]}"; do
     fail "OpenSTA stopped, see ${out}/${name}.sta.log"
   grep -q "^Annotated [1-9][0-9]* pin activities" "${out}/${name}.sta.log" ||
     fail "OpenSTA annotated no pin from ${vcd}, see ${out}/${name}.sta.log"
+
+  # ANNOTATED SHARE
+  # Below the floor, the figure is mostly OpenSTA's own activity estimate.
+  share=$(awk '/^[a-z_]+ +[0-9]+$/ { total += $2; if ($1 == "vcd") vcd = $2 }
+    END { if (total > 0) printf "%.1f", 100 * vcd / total }' "${out}/${name}.txt")
+  [[ -n "${share}" ]] || fail "no activity annotation counts in ${out}/${name}.txt"
+  awk -v s="${share}" -v f="${annotated_floor}" 'BEGIN { exit !(s >= f) }' ||
+    fail "${name}, only ${share} % of the cell pins take their activity from ${vcd} (floor ${annotated_floor} %)"
   for group in Sequential Combinational Clock Macro Total; do
     grep -q "^${group} " "${out}/${name}.txt" || fail "no ${group} line in ${out}/${name}.txt"
   done
   echo "power: ${name}, occupancy ${occupancy}, ${window} cycles from the start of the test's window"
-  grep -E "^(vcd|unannotated) " "${out}/${name}.txt"
+  echo "power: ${share} % of the cell pins annotated from the VCD"
+  grep -E "^[a-z_]+ +[0-9]+$" "${out}/${name}.txt"
   grep -E "^(Group|Sequential|Combinational|Clock|Macro|Total) " "${out}/${name}.txt"
 done
 echo "power: done, reports in ${out}"

@@ -56,6 +56,66 @@ def protected_width(rtl):
     return width
 
 
+def unit_name(module):
+    return module.split("$")[0].removeprefix("sby_")
+
+
+def subtree(modules, library, module, totals):
+    # Cells, flops and area of one instance, down to the leaf cells.
+    for cell in modules[module]["cells"].values():
+        kind = cell["type"]
+        if kind in library:
+            macro = kind.startswith("RM_IHPSG13")
+            totals["cells"] += 1
+            totals["flops"] += library[kind]["flop"]
+            totals["macros"] += macro
+            totals["macro_area"] += library[kind]["area"] if macro else 0.0
+            totals["area"] += library[kind]["area"]
+        else:
+            subtree(modules, library, kind, totals)
+
+
+def unit_table(modules, library, rtl):
+    # Every instance in the RTL top must still be a module in the netlist,
+    # or its cells would be counted as top glue.
+    rtl_units = {name: unit_name(cell["type"]) for name, cell in rtl["modules"][TOP]["cells"].items()
+                 if not cell["type"].startswith("$")}
+    rows = {}
+    glue = Counter()
+    found = set()
+    for name, cell in modules[TOP]["cells"].items():
+        kind = cell["type"]
+        if kind in library:
+            glue["cells"] += 1
+            glue["flops"] += library[kind]["flop"]
+            glue["area"] += library[kind]["area"]
+            continue
+        unit = unit_name(kind)
+        found.add(name)
+        row = rows.setdefault(unit, Counter())
+        row["instances"] += 1
+        subtree(modules, library, kind, row)
+    missing = sorted(set(rtl_units) - found)
+    if missing:
+        sys.exit(f"synth_report: FAIL, {len(missing)} unit instances were flattened into the top "
+                 f"({', '.join(missing[:4])}), so cells per unit cannot be given")
+    glue["instances"] = 1
+    rows["top glue"] = glue
+    return rows
+
+
+def print_unit_table(rows):
+    total = sum(row["cells"] for row in rows.values())
+    print()
+    print(f"{'unit':20s} {'inst':>4s} {'cells':>8s} {'share':>6s} {'flops':>7s} "
+          f"{'std area um^2':>14s} {'with SRAM um^2':>15s}")
+    for unit, row in sorted(rows.items(), key=lambda item: -item[1]["cells"]):
+        std_area = row["area"] - row["macro_area"]
+        with_sram = f"{row['area']:15.0f}" if row["macros"] else f"{'':15s}"
+        print(f"{unit:20s} {row['instances']:4d} {row['cells']:8d} {100.0 * row['cells'] / total:5.1f}% "
+              f"{row['flops']:7d} {std_area:14.0f} {with_sram}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", required=True)
@@ -103,6 +163,9 @@ def main():
         sys.exit(f"synth_report: FAIL, {copy_flops} flops in {TMR_COPY} instances, "
                  f"expected {COPIES} x {width} = {COPIES * width}")
     print(f"triplication       PASS, {COPIES} flops for each of {width} protected bits")
+
+    # CELLS PER UNIT
+    print_unit_table(unit_table(modules, library, rtl))
 
 
 if __name__ == "__main__":
