@@ -33,11 +33,13 @@ for entry in "${cases[@]}"; do
   vcd=${out}/${name}.vcd
 
   # SIMULATION WITH A VCD OF THE WINDOW
-  # Verilator ignores $dumpoff, so the dump runs on to the end of the test
-  # and is cut at the last time stamp of the window.
+  # The netlist probe ends the run with the window, so the test's result line
+  # is never printed. A check that fails before then stops the run with an
+  # error. The dump is cut at the last time stamp of the window.
   nice -n 10 build/gls/top/Vtb_top +TEST="${name}" +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 \
-    +VCD="${vcd}.full" +VCD_CYCLES="${window}" >"${log}" 2>&1 || true
-  grep -q "^TEST ${name} PASS" "${log}" || fail "test ${name} on the netlist, see ${log}"
+    +VCD="${vcd}.full" +VCD_CYCLES="${window}" >"${log}" 2>&1 ||
+    fail "test ${name} stopped on the netlist before the end of its window, see ${log}"
+  ! grep -q "^TEST ${name} FAIL" "${log}" || fail "test ${name} on the netlist, see ${log}"
   end_ps=$(awk '/^GLS VCD window/ {print $NF}' "${log}")
   [[ -n "${end_ps}" ]] || fail "no VCD window line in ${log}"
   grep -q '^\$timescale 1ps \$end' "${vcd}.full" || fail "${vcd}.full is not in picoseconds"

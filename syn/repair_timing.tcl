@@ -43,7 +43,8 @@ proc write_paths {file count} {
       }
       lappend cells [get_full_name $cell]
       set unit [unit_of $cell]
-      if {$unit eq "top" && [string match "*buf*" [get_property [get_lib_cells -of_objects $cell] name]]} {
+      set base [lindex [split [get_full_name $cell] /] end]
+      if {[regexp {^(gain|split|rebuffer|wire|max_cap|max_length|buffer)[0-9]+$} $base]} {
         incr added
         continue
       }
@@ -68,14 +69,23 @@ repair_timing -setup -repair_tns $::env(SBY_REPAIR_TNS)
 
 # REPORTS
 set report $::env(SBY_TIMING)
-set failing [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
-               -slack_max -1e-6]
-set reset_path [find_timing_paths -path_delay max -from [get_ports i_rst_n]]
+set worst [sta::format_time [sta::worst_slack_cmd max] 3]
+set tns [sta::format_time [sta::total_negative_slack_cmd max] 3]
+set failing [llength [find_timing_paths -path_delay max -group_path_count 1000000 \
+                        -endpoint_path_count 1 -slack_max -1e-6]]
+
+# A later search frees the paths of an earlier one, so each is read at once.
+set reset_paths [find_timing_paths -path_delay max -from [get_ports i_rst_n]]
+if {[llength $reset_paths] == 0} {
+  error "no timed path starts at i_rst_n"
+}
+set reset_slack [get_property [lindex $reset_paths 0] slack]
+
 set out [open $report w]
-puts $out "after buffering worst slack [sta::format_time [sta::worst_slack_cmd max] 3]"
-puts $out "after buffering tns [sta::format_time [sta::total_negative_slack_cmd max] 3]"
-puts $out "after buffering failing endpoints [llength $failing]"
-puts $out "after buffering reset worst slack [sta::format_time [get_property $reset_path slack] 3]"
+puts $out "after buffering worst slack $worst"
+puts $out "after buffering tns $tns"
+puts $out "after buffering failing endpoints $failing"
+puts $out "after buffering reset worst slack [format %.3f $reset_slack]"
 puts $out "instances [llength [get_cells -hierarchical *]]"
 close $out
 write_paths $report $::env(SBY_PATHS)

@@ -46,7 +46,9 @@ module sby_gls_probe
 
   // POWER VCD WINDOW
   // The dump starts with the test's power window, one sample strobe before
-  // the first edge of that window.
+  // the first edge of that window. Verilator ignores $dumpoff and traces
+  // every net, so the run ends with the window to keep the VCD small. The
+  // test's own checks run in the RTL regression.
   initial begin
     if (!$value$plusargs("VCD=%s", vcd_file)) vcd_file = "";
     if (!$value$plusargs("VCD_CYCLES=%d", vcd_cycles)) vcd_cycles = 0;
@@ -63,6 +65,7 @@ module sby_gls_probe
       $dumpflush;
       $display("GLS VCD window cycles %0d to %0d, ps %0.0f to %0.0f", vcd_from, cycle,
                vcd_start * 1000.0, $realtime * 1000.0);
+      $finish;
     end
   end
 
