@@ -24,8 +24,9 @@ fail() {
 }
 
 # FLOW SYNTHESIS
-# Every unit of the top keeps its own module, so ABC maps one module at a
-# time and the report can give cells per unit. The hierarchical optimization
+# Every unit of the top, and every module a unit instantiates, keeps its own
+# module, so ABC maps one module at a time and the report can give cells per
+# unit. The hierarchical optimization
 # carries constants and unread ports across the kept boundaries, which the
 # flat run did by flattening.
 if [[ "${1:-}" != "--reports-only" ]]; then
@@ -97,4 +98,10 @@ echo "before buffering, reset excluded: worst slack ${before} ns, tns $(awk '/^t
   "${out}/timing_unbuffered.txt") ns (not a timing result)"
 awk '/^after buffering/ || /^instances/' "${out}/timing.txt"
 echo "failing paths listed $(grep -c "^path " "${out}/timing.txt" || true)"
+after=$(awk '/^after buffering worst slack/ {print $NF}' "${out}/timing.txt")
+if awk -v s="${after}" 'BEGIN { exit !(s < 0) }'; then
+  echo "synth: setup VIOLATED after buffering, worst slack ${after} ns"
+else
+  echo "synth: setup met after buffering, worst slack ${after} ns"
+fi
 echo "synth: done, paths in ${out}/timing.txt"
