@@ -13,6 +13,7 @@ stdcell_lib=${FLOW_HOME}/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.l
 sram_lib=${PDK_ROOT}/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_256x64_c2_bm_bist_typ_1p20V_25C.lib
 window=4000
 annotated_floor=90
+clock_ps=$(awk '/^set clk_period/ {printf "%d", $3 * 1000}' syn/constraint.sdc)
 cases=("power_low_occ 1e-6" "power_high_occ 1e-3")
 
 fail() {
@@ -21,6 +22,7 @@ fail() {
 }
 
 command -v sta >/dev/null || fail "sta is not on PATH"
+[[ -n "${clock_ps}" ]] || fail "no clk_period in syn/constraint.sdc"
 for file in "${netlist}" "${stdcell_lib}" "${sram_lib}"; do
   [[ -f "${file}" ]] || fail "${file} is missing (the netlist comes from make synth)"
 done
@@ -40,10 +42,28 @@ for entry in "${cases[@]}"; do
     +VCD="${vcd}.full" +VCD_CYCLES="${window}" >"${log}" 2>&1 ||
     fail "test ${name} stopped on the netlist before the end of its window, see ${log}"
   ! grep -q "^TEST ${name} FAIL" "${log}" || fail "test ${name} on the netlist, see ${log}"
+  start_ps=$(awk '/^GLS VCD window/ {print $(NF-2)}' "${log}")
   end_ps=$(awk '/^GLS VCD window/ {print $NF}' "${log}")
   [[ -n "${end_ps}" ]] || fail "no VCD window line in ${log}"
   grep -q '^\$timescale 1ps \$end' "${vcd}.full" || fail "${vcd}.full is not in picoseconds"
-  awk -v end="${end_ps}" '/^#/ { if (substr($0, 2) + 0 > end) exit } { print }' "${vcd}.full" >"${vcd}"
+
+  # TIME SCALE
+  # The testbench clock runs at 50 ns, so the time stamps are divided down
+  # to the SDC period. OpenSTA would otherwise take the transitions of one
+  # simulated cycle as spread over four clock periods.
+  sim_ps=$(((end_ps - start_ps) / window))
+  scale=$((sim_ps / clock_ps))
+  ((scale >= 1 && scale * clock_ps == sim_ps)) ||
+    fail "simulated clock of ${sim_ps} ps is not a whole multiple of ${clock_ps} ps"
+  awk -v end="${end_ps}" -v scale="${scale}" '
+    /^#/ {
+      t = substr($0, 2) + 0
+      if (t > end) exit
+      if (t % scale != 0) { print "time " t " is not a multiple of " scale > "/dev/stderr"; exit 1 }
+      printf "#%d\n", t / scale
+      next
+    }
+    { print }' "${vcd}.full" >"${vcd}" || fail "could not rescale ${vcd}.full"
   rm -f "${vcd}.full"
 
   # POWER
@@ -53,6 +73,8 @@ for entry in "${cases[@]}"; do
     fail "OpenSTA stopped, see ${out}/${name}.sta.log"
   grep -q "^Annotated [1-9][0-9]* pin activities" "${out}/${name}.sta.log" ||
     fail "OpenSTA annotated no pin from ${vcd}, see ${out}/${name}.sta.log"
+  ! grep -q "differs from SDC clock period" "${out}/${name}.sta.log" ||
+    fail "the clock period of ${vcd} is not the SDC period, see ${out}/${name}.sta.log"
 
   # ANNOTATED SHARE
   # Below the floor, the figure is mostly OpenSTA's own activity estimate.
