@@ -8,7 +8,8 @@ export TMPDIR=/tmp
 # UNITS
 # The whole block is past the specification's 40,000 cells for one layout, so
 # each unit is laid out alone from the same config and SDC. Arguments name a
-# subset to lay out, and --report only tabulates the layouts in build/pnr.
+# subset to lay out. --signoff re-times finished layouts against an SDC file
+# without laying them out again, and --report only tabulates.
 all_units=(cmd_decoder trigger_mgr regs lane_framer lane_distributor block_splitter power_ctrl
   skid_buffer col_seq tot_packer hitmap_encoder stream_assembler event_builder eoc_buffer)
 
@@ -20,75 +21,111 @@ sram_cell_area=93180.5    # um^2, the SRAM macro's Liberty area
 sram_keepout_area=172000  # um^2, the macro with its 40 um placement halo
 min_sram_core_side=900    # um, the 784 um macro and both halos
 
-parallel_jobs=2
+# The tag table's four read ports each select from all 64 voted entries, so
+# the trigger manager gets a sparser core to give those wires room.
+declare -A unit_utilization=([trigger_mgr]=0.30)
+
+# ARGUMENTS
+mode=layout
 root=${PWD}/build/pnr
+sdc=${PWD}/syn/constraint.sdc
+units=()
+while [[ $# -gt 0 ]]; do
+  case "$1" in
+    --report) mode=report ;;
+    --signoff) mode=signoff ;;
+    --sdc | --root)
+      if [[ $# -lt 2 ]]; then
+        echo "pnr: FAIL, $1 needs a value"
+        exit 1
+      fi
+      if [[ $1 == --sdc ]]; then
+        sdc=$(realpath -m "$2")
+      else
+        root=$(realpath -m "$2")
+      fi
+      shift
+      ;;
+    -*)
+      echo "pnr: FAIL, unknown option $1"
+      exit 1
+      ;;
+    *) units+=("$1") ;;
+  esac
+  shift
+done
+if [[ ! -f ${sdc} ]]; then
+  echo "pnr: FAIL, no SDC file ${sdc}"
+  exit 1
+fi
+for unit in "${units[@]}"; do
+  if [[ ! " ${all_units[*]} " =~ " ${unit} " ]]; then
+    echo "pnr: FAIL, ${unit} is not a unit of the layout list"
+    exit 1
+  fi
+done
+[[ ${#units[@]} -eq 0 ]] && units=("${all_units[@]}")
+
+# Sign-off figures are kept per SDC, named by a hash of its contents.
+sdc_key=$(sha1sum "${sdc}" | cut -c 1-8)
+parallel_jobs=2
 mkdir -p "${root}"
 
-# SIGN-OFF SCRIPT
-# Run inside the flow, so the corners, libraries and RC settings are the flow's own.
-cat >"${root}/signoff.tcl" <<'EOF'
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-read_spef $::env(RESULTS_DIR)/6_final.spef
-set_propagated_clock [all_clocks]
-set out [open $::env(SBY_SIGNOFF) w]
-
-# CELLS AND AREA
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set cells 0
-set macros 0
-set used_area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  set logic 0
-  foreach mterm [$master getMTerms] {
-    if {[$mterm getSigType] in {SIGNAL CLOCK}} {
-      set logic 1
-      break
-    }
-  }
-  if {!$logic} {
-    continue
-  }
-  if {[$master isBlock]} {
-    incr macros
-  } else {
-    incr cells
-  }
-  set used_area [expr {$used_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+# FLOW COMMAND
+set_flow() {
+  local unit=$1
+  design=sby_${unit}
+  work=${root}/${unit}
+  results=${work}/results/ihp-sg13g2/${design}/base
+  logs=${work}/logs/ihp-sg13g2/${design}/base
+  reports=${work}/reports/ihp-sg13g2/${design}/base
+  flow=(make -C "${FLOW_HOME}" DESIGN_CONFIG="${PWD}/syn/pnr_config.mk" SDC_FILE="${sdc}"
+    WORK_HOME="${work}" SBY_UNIT="${unit}" NUM_CORES="${SBY_PNR_CORES:-2}")
+  if [[ -f ${work}/core_side_um.txt ]]; then
+    flow+=(SBY_CORE_SIDE="$(cat "${work}/core_side_um.txt")")
+  fi
 }
-set core [$block getCoreArea]
-set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
-puts $out "cells $cells"
-puts $out "macros $macros"
-puts $out [format "core_area_um2 %.0f" $core_area]
-puts $out [format "utilization_pct %.1f" [expr {100.0 * $used_area / $core_area}]]
 
-# ROUTING
-puts $out "routed [expr {[design_is_routed -verbose] ? "yes" : "no"}]"
+# SIGN-OFF
+# Static timing of the routed layout with its extracted parasitics and
+# propagated clocks, then the open-net check on the same parasitics.
+signoff_unit() {
+  set_flow "$1"
+  local out=${work}/signoff-${sdc_key}.txt
+  rm -f "${out}" "${work}/opens.txt"
+  if [[ ! -f ${results}/6_final.odb || ! -f ${results}/6_final.spef ]]; then
+    echo "pnr: FAIL, $1 has no routed layout in ${work}"
+    return 1
+  fi
+  SBY_SIGNOFF="${out}" SBY_SIGNOFF_SDC="${sdc}" "${flow[@]}" run \
+    RUN_SCRIPT="${PWD}/syn/pnr_signoff.tcl" RUN_LOG_NAME_STEM="signoff_${sdc_key}" \
+    >"${work}/signoff-${sdc_key}.log" 2>&1
 
-# TIMING AT BOTH CORNERS
-foreach corner {slow fast} {
-  puts $out [format "setup_%s_ns %.3f" $corner [sta::worst_slack -max -corner $corner]]
-  puts $out [format "hold_%s_ns %.3f" $corner [sta::worst_slack -min -corner $corner]]
+  # The flow's run target pipes through tee, so its exit status says nothing.
+  if ! grep -q '^hold_fast_ns ' "${out}" 2>/dev/null; then
+    echo "pnr: FAIL, $1 sign-off stopped, see ${work}/signoff-${sdc_key}.log"
+    return 1
+  fi
+  if ! python3 syn/pnr_opens.py "${results}/6_final.spef" >"${work}/opens.txt"; then
+    echo "pnr: FAIL, $1 open-net check stopped"
+    return 1
+  fi
 }
-close $out
-EOF
 
+# LAYOUT
 run_unit() {
   local unit=$1
-  local design=sby_${unit}
-  local work=${root}/${unit}
-  local results=${work}/results/ihp-sg13g2/${design}/base
-  local logs=${work}/logs/ihp-sg13g2/${design}/base
-  local reports=${work}/reports/ihp-sg13g2/${design}/base
-  local flow=(make -C "${FLOW_HOME}" DESIGN_CONFIG="${PWD}/syn/pnr_config.mk"
-    WORK_HOME="${work}" SBY_UNIT="${unit}" NUM_CORES=${SBY_PNR_CORES:-2})
-  rm -rf "${work}"
+  rm -rf "${root:?}/${unit}"
+  set_flow "${unit}"
   mkdir -p "${work}"
   echo "running" >"${work}/status.txt"
   local start=${SECONDS}
+  local commit
+  commit=$(git rev-parse --short HEAD 2>/dev/null || echo unknown)
+  if [[ -n $(git status --porcelain -- rtl 2>/dev/null) ]]; then
+    commit+="+changes"
+  fi
+  echo "${commit}" >"${work}/rtl_commit.txt"
 
   # SYNTHESIS
   if ! "${flow[@]}" synth >"${work}/flow_synth.log" 2>&1; then
@@ -99,7 +136,8 @@ run_unit() {
 
   # CORE SIZE
   # Large enough for the cells at the target utilization, the ports and the ring.
-  local area bits srams side
+  local area bits srams side utilization
+  utilization=${unit_utilization[${unit}]:-${core_utilization}}
   area=$(awk '/Chip area for (top )?module/ {print $NF}' "${reports}/synth_stat.txt" | tail -n 1)
   srams=$(grep -cE '^ *RM_IHPSG13_[^ ]+ [^ ]+ \($' "${results}/1_2_yosys.v")
   # The triplicated registers keep their own modules, so only the unit's ports count.
@@ -110,7 +148,7 @@ run_unit() {
     echo "no synthesized area in ${reports}/synth_stat.txt" >"${work}/status.txt"
     return 1
   fi
-  side=$(awk -v a="${area}" -v u="${core_utilization}" -v b="${bits}" -v p="${pin_spacing}" \
+  side=$(awk -v a="${area}" -v u="${utilization}" -v b="${bits}" -v p="${pin_spacing}" \
     -v n="${srams}" -v ma="${sram_cell_area}" -v mk="${sram_keepout_area}" \
     -v m="${min_core_side}" -v mm="${min_sram_core_side}" 'BEGIN {
       s = sqrt((a - n * ma) / u + n * mk)
@@ -119,9 +157,10 @@ run_unit() {
       if (n > 0 && mm > s) s = mm
       print int(s / 10 + 1) * 10 }')
   echo "${side}" >"${work}/core_side_um.txt"
+  flow+=(SBY_CORE_SIDE="${side}")
 
-  # LAYOUT
-  if ! "${flow[@]}" SBY_CORE_SIDE="${side}" "${logs}/6_report.log" "${results}/6_final.sdc" \
+  # PLACE AND ROUTE
+  if ! "${flow[@]}" "${logs}/6_report.log" "${results}/6_final.sdc" \
     >"${work}/flow.log" 2>&1; then
     echo "the flow stopped, see ${work}/flow.log" >"${work}/status.txt"
     echo "$((SECONDS - start))" >"${work}/runtime_s.txt"
@@ -129,43 +168,34 @@ run_unit() {
   fi
   echo "$((SECONDS - start))" >"${work}/runtime_s.txt"
 
-  # SIGN-OFF FIGURES
-  if ! SBY_SIGNOFF="${work}/signoff.txt" "${flow[@]}" SBY_CORE_SIDE="${side}" run \
-    RUN_SCRIPT="${root}/signoff.tcl" >"${work}/signoff.log" 2>&1; then
-    echo "the sign-off script stopped, see ${work}/signoff.log" >"${work}/status.txt"
+  if ! signoff_unit "${unit}"; then
+    echo "the sign-off stopped, see ${work}/signoff-${sdc_key}.log" >"${work}/status.txt"
     return 1
   fi
   echo "done" >"${work}/status.txt"
 }
 
-# LAYOUTS
-report_only=0
-units=()
-for arg in "$@"; do
-  case "${arg}" in
-    --report) report_only=1 ;;
-    *) units+=("${arg}") ;;
-  esac
-done
-[[ ${#units[@]} -eq 0 ]] && units=("${all_units[@]}")
-
-if [[ ${report_only} -eq 0 ]]; then
-  for unit in "${units[@]}"; do
-    if [[ ! " ${all_units[*]} " =~ " ${unit} " ]]; then
-      echo "pnr: FAIL, ${unit} is not a unit of the layout list"
-      exit 1
-    fi
-  done
-  for unit in "${units[@]}"; do
-    while [[ $(jobs -rp | wc -l) -ge ${parallel_jobs} ]]; do
-      wait -n
+# RUNS
+case "${mode}" in
+  layout)
+    for unit in "${units[@]}"; do
+      while [[ $(jobs -rp | wc -l) -ge ${parallel_jobs} ]]; do
+        wait -n
+      done
+      echo "pnr: ${unit} started, logs in ${root}/${unit}"
+      run_unit "${unit}" &
     done
-    echo "pnr: ${unit} started, logs in ${root}/${unit}"
-    run_unit "${unit}" &
-  done
-  wait
-fi
+    wait
+    ;;
+  signoff)
+    for unit in "${units[@]}"; do
+      echo "pnr: ${unit} signed off against ${sdc}"
+      signoff_unit "${unit}"
+    done
+    ;;
+esac
 
 # REPORT
-python3 syn/pnr_report.py --root "${root}" "${all_units[@]}" | tee "${root}/summary.txt"
+python3 syn/pnr_report.py --root "${root}" --sdc "${sdc}" "${units[@]}" |
+  tee "${root}/summary-${sdc_key}.txt"
 exit "${PIPESTATUS[0]}"

@@ -20,5 +20,11 @@ endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
+# The trigger manager's read multiplexers routed with thousands of violations
+# at the common density, so its cells are spread over a sparser core.
+ifeq ($(SBY_UNIT),trigger_mgr)
+export PLACE_DENSITY = 0.42
+endif
+
 # POWER GRID
 export PDN_TCL = $(SBY_ROOT)/syn/pnr_pdn.tcl

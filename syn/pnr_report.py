@@ -1,36 +1,43 @@
 #!/usr/bin/env python3
 import argparse
+import hashlib
 import re
 import sys
 from pathlib import Path
 
 PLATFORM = "ihp-sg13g2"
 SIGNOFF_KEYS = (
+    "sdc",
     "cells",
     "macros",
     "core_area_um2",
     "utilization_pct",
+    "routable_nets",
+    "unrouted_nets",
     "routed",
     "setup_slow_ns",
     "hold_slow_ns",
     "setup_fast_ns",
     "hold_fast_ns",
 )
+OPENS_KEYS = ("extracted_nets", "open_nets")
 SLACK_KEYS = ("setup_slow_ns", "setup_fast_ns", "hold_slow_ns", "hold_fast_ns")
 COLUMNS = (
     ("unit", "unit"),
     ("cells", "cells"),
     ("macros", "macros"),
     ("core_side_um", "core side um"),
-    ("core_area_um2", "core um^2"),
     ("utilization_pct", "util %"),
     ("routed", "routed"),
+    ("open_nets", "opens"),
     ("drc", "DRC"),
     ("setup_slow_ns", "setup slow"),
-    ("setup_fast_ns", "setup fast"),
     ("hold_slow_ns", "hold slow"),
+    ("setup_fast_ns", "setup fast"),
     ("hold_fast_ns", "hold fast"),
     ("runtime", "run time"),
+    ("rtl", "RTL"),
+    ("sdc_key", "SDC"),
     ("verdict", "verdict"),
 )
 
@@ -42,37 +49,70 @@ def read_text(path):
         return None
 
 
+def read_figures(path, keys, problems):
+    """Two-field lines; an unknown or missing key is a problem, never a default."""
+    figures = {}
+    text = read_text(path)
+    if text is None:
+        problems.append(f"no {path.name}")
+        return figures
+    for line in text.splitlines():
+        fields = line.split()
+        if fields and fields[0] == "open":
+            continue
+        if len(fields) != 2 or fields[0] not in keys:
+            problems.append(f"unparsed line '{line}' in {path.name}")
+            continue
+        figures[fields[0]] = fields[1]
+    for key in keys:
+        if key not in figures:
+            problems.append(f"no {key} in {path.name}")
+    return figures
+
+
+def count(figures, key, problems):
+    value = figures.get(key)
+    if value is None:
+        return None
+    if not value.isdigit():
+        problems.append(f"{key} is '{value}'")
+        return None
+    return int(value)
+
+
 def drc_count(reports, logs):
-    """Router violations from the detailed router's final report, checked against its log."""
-    report = reports / "5_route_drc.rpt"
+    """Router violations after the detailed router's last pass, checked against its report."""
     log = read_text(logs / "5_2_route.log")
     if log is None:
         return None, "no detailed routing log"
+    if "Complete detail routing" not in log:
+        return None, "the detailed router did not finish"
     counts = re.findall(r"Number of violations = (\d+)", log)
     if not counts:
         return None, "no violation count in the detailed routing log"
     logged = int(counts[-1])
-    text = read_text(report)
+    text = read_text(reports / "5_route_drc.rpt")
     if text is None:
         if logged == 0:
             return 0, None
-        return None, "no router DRC report"
+        return logged, "no router DRC report"
     listed = len(re.findall(r"^\s*violation type", text, re.MULTILINE))
     if listed != logged:
         return max(listed, logged), "router DRC report and log disagree"
     return listed, None
 
 
-def unit_row(root, unit):
+def unit_row(root, unit, sdc_key):
     design = f"sby_{unit}"
     work = root / unit
-    results = work / "results" / PLATFORM / design / "base"
     reports = work / "reports" / PLATFORM / design / "base"
     logs = work / "logs" / PLATFORM / design / "base"
     row = {key: "-" for key, _ in COLUMNS}
     row["unit"] = unit
+    row["sdc_key"] = sdc_key
     problems = []
 
+    # LAYOUT STATUS
     status = read_text(work / "status.txt")
     if status is None:
         return row, ["not laid out"]
@@ -82,7 +122,6 @@ def unit_row(root, unit):
     if status != "done":
         row["verdict"] = "FAIL"
         return row, [status]
-
     runtime = read_text(work / "runtime_s.txt")
     if runtime and runtime.isdigit():
         minutes = int(runtime) // 60
@@ -92,33 +131,51 @@ def unit_row(root, unit):
     side = read_text(work / "core_side_um.txt")
     if side:
         row["core_side_um"] = side
+    else:
+        problems.append("no core side")
+    commit = read_text(work / "rtl_commit.txt")
+    if commit:
+        row["rtl"] = commit
+    else:
+        problems.append("no RTL commit")
 
-    figures = {}
-    text = read_text(work / "signoff.txt")
-    for line in (text or "").splitlines():
-        fields = line.split()
-        if len(fields) != 2 or fields[0] not in SIGNOFF_KEYS:
-            problems.append(f"unparsed sign-off line '{line}'")
-            continue
-        figures[fields[0]] = fields[1]
-    for key in SIGNOFF_KEYS:
-        if key not in figures:
-            problems.append(f"no {key}")
-    row.update(figures)
+    # SIGN-OFF AGAINST THIS SDC
+    signoff = work / f"signoff-{sdc_key}.txt"
+    if not signoff.exists():
+        problems.append(f"not signed off against SDC {sdc_key}")
+    else:
+        figures = read_figures(signoff, SIGNOFF_KEYS, problems)
+        row.update({key: value for key, value in figures.items() if key in row})
+        if figures.get("routed", "yes") != "yes":
+            problems.append("nets without wires")
+        routable = count(figures, "routable_nets", problems)
+        unrouted = count(figures, "unrouted_nets", problems)
+        if unrouted:
+            problems.append(f"{unrouted} unrouted nets")
+        for key in SLACK_KEYS:
+            if key not in figures:
+                continue
+            try:
+                slack = float(figures[key])
+            except ValueError:
+                problems.append(f"{key} is '{figures[key]}'")
+                continue
+            if slack < 0:
+                problems.append(f"negative {key.removesuffix('_ns').replace('_', ' ')} slack")
 
-    if figures.get("routed", "yes") != "yes":
-        problems.append("unrouted nets")
-    for key in SLACK_KEYS:
-        if key not in figures:
-            continue
-        try:
-            slack = float(figures[key])
-        except ValueError:
-            problems.append(f"{key} is '{figures[key]}'")
-            continue
-        if slack < 0:
-            problems.append(f"negative {key.removesuffix('_ns').replace('_', ' ')} slack")
+        # OPEN NETS
+        # Every routable net must be in the extracted parasitics with its pins joined.
+        opens = read_figures(work / "opens.txt", OPENS_KEYS, problems)
+        extracted = count(opens, "extracted_nets", problems)
+        open_nets = count(opens, "open_nets", problems)
+        if open_nets is not None:
+            row["open_nets"] = str(open_nets)
+            if open_nets:
+                problems.append(f"{open_nets} open nets in the extracted parasitics")
+        if None not in (extracted, routable) and extracted < routable:
+            problems.append(f"{routable - extracted} routable nets missing from the parasitics")
 
+    # ROUTER DRC
     drc, problem = drc_count(reports, logs)
     if problem:
         problems.append(problem)
@@ -132,13 +189,19 @@ def unit_row(root, unit):
 def main():
     parser = argparse.ArgumentParser(description="Tabulate the unit layouts of syn/pnr.sh.")
     parser.add_argument("--root", required=True, type=Path)
+    parser.add_argument("--sdc", required=True, type=Path)
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+    try:
+        sdc_key = hashlib.sha1(args.sdc.read_bytes()).hexdigest()[:8]
+    except OSError as error:
+        print(f"pnr: FAIL, no SDC: {error}")
+        return 1
 
     rows = []
     failures = []
     for unit in args.units:
-        row, problems = unit_row(args.root, unit)
+        row, problems = unit_row(args.root, unit, sdc_key)
         if row["verdict"] == "-":
             row["verdict"] = "FAIL" if problems else "pass"
         rows.append(row)
@@ -148,12 +211,13 @@ def main():
     print("  ".join(title.ljust(width) for (_, title), width in zip(COLUMNS, widths)))
     for row in rows:
         print("  ".join(str(row[key]).ljust(width) for (key, _), width in zip(COLUMNS, widths)))
-    print("Slacks in ns at 12.5 ns, slow and fast corners, from the routed layout with extracted RC.")
+    print("Slacks in ns at 12.5 ns, slow and fast corners, from the routed layout with")
+    print(f"extracted RC and propagated clocks, against SDC {sdc_key} ({args.sdc.resolve()}).")
     for failure in failures:
         print(f"pnr: FAIL, {failure}")
     if failures:
         return 1
-    print(f"pnr: PASS, all {len(rows)} units routed with no DRC violation and no negative slack")
+    print(f"pnr: PASS, all {len(rows)} units routed with no open net, no DRC violation and no negative slack")
     return 0
 
 
