@@ -11,7 +11,15 @@ export TMPDIR=/tmp
 # subset to lay out. --signoff re-times finished layouts against an SDC file
 # without laying them out again, and --report only tabulates.
 all_units=(cmd_decoder trigger_mgr regs lane_framer lane_distributor block_splitter power_ctrl
-  skid_buffer col_seq tot_packer hitmap_encoder stream_assembler event_builder eoc_buffer)
+  skid_buffer col_seq tot_packer hitmap_encoder stream_assembler event_builder_reduced eoc_buffer)
+other_units=(event_builder)
+
+# REDUCED SIZES
+# A variant lays out a unit's own RTL with other top-level parameters. The
+# full event builder synthesizes to about 174,000 cells, far past one layout,
+# so the list takes it with two column groups instead of eight.
+declare -A unit_top=([event_builder_reduced]=event_builder)
+declare -A unit_params=([event_builder_reduced]="NUM_GROUPS 2")
 
 # FLOORPLAN SIZING
 core_utilization=0.45 # standard cell area over core area
@@ -59,7 +67,7 @@ if [[ ! -f ${sdc} ]]; then
   exit 1
 fi
 for unit in "${units[@]}"; do
-  if [[ ! " ${all_units[*]} " =~ " ${unit} " ]]; then
+  if [[ ! " ${all_units[*]} ${other_units[*]} " =~ " ${unit} " ]]; then
     echo "pnr: FAIL, ${unit} is not a unit of the layout list"
     exit 1
   fi
@@ -74,13 +82,14 @@ mkdir -p "${root}"
 # FLOW COMMAND
 set_flow() {
   local unit=$1
-  design=sby_${unit}
+  design=sby_${unit_top[${unit}]:-${unit}}
   work=${root}/${unit}
-  results=${work}/results/ihp-sg13g2/${design}/base
-  logs=${work}/logs/ihp-sg13g2/${design}/base
-  reports=${work}/reports/ihp-sg13g2/${design}/base
+  results=${work}/results/ihp-sg13g2/sby_${unit}/base
+  logs=${work}/logs/ihp-sg13g2/sby_${unit}/base
+  reports=${work}/reports/ihp-sg13g2/sby_${unit}/base
   flow=(make -C "${FLOW_HOME}" DESIGN_CONFIG="${PWD}/syn/pnr_config.mk" SDC_FILE="${sdc}"
-    WORK_HOME="${work}" SBY_UNIT="${unit}" NUM_CORES="${SBY_PNR_CORES:-2}")
+    WORK_HOME="${work}" SBY_UNIT="${unit}" SBY_TOP="${design}"
+    SBY_TOP_PARAMS="${unit_params[${unit}]:-}" NUM_CORES="${SBY_PNR_CORES:-2}")
   if [[ -f ${work}/core_side_um.txt ]]; then
     flow+=(SBY_CORE_SIDE="$(cat "${work}/core_side_um.txt")")
   fi

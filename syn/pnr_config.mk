@@ -2,8 +2,12 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # UNIT
 SBY_UNIT ?= cmd_decoder
-export DESIGN_NAME = sby_$(SBY_UNIT)
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+SBY_TOP ?= sby_$(SBY_UNIT)
+export DESIGN_NAME = $(SBY_TOP)
+export DESIGN_NICKNAME = sby_$(SBY_UNIT)
+ifneq ($(SBY_TOP_PARAMS),)
+export VERILOG_TOP_PARAMS = $(SBY_TOP_PARAMS)
+endif
 
 # FLOORPLAN
 # The core side is set by syn/pnr.sh from the synthesized area and the port count.
