@@ -111,7 +111,7 @@ signoff_unit() {
     >"${work}/signoff-${sdc_key}.log" 2>&1
 
   # The flow's run target pipes through tee, so its exit status says nothing.
-  if ! grep -q '^hold_fast_ns ' "${out}" 2>/dev/null; then
+  if ! grep -q '^supply_VSS ' "${out}" 2>/dev/null; then
     echo "pnr: FAIL, $1 sign-off stopped, see ${work}/signoff-${sdc_key}.log"
     return 1
   fi

@@ -19,6 +19,8 @@ SIGNOFF_KEYS = (
     "hold_slow_ns",
     "setup_fast_ns",
     "hold_fast_ns",
+    "supply_VDD",
+    "supply_VSS",
 )
 OPENS_KEYS = ("extracted_nets", "open_nets")
 SLACK_KEYS = ("setup_slow_ns", "setup_fast_ns", "hold_slow_ns", "hold_fast_ns")
@@ -148,6 +150,9 @@ def unit_row(root, unit, sdc_key):
         row.update({key: value for key, value in figures.items() if key in row})
         if figures.get("routed", "yes") != "yes":
             problems.append("nets without wires")
+        for supply in ("supply_VDD", "supply_VSS"):
+            if figures.get(supply, "joined") != "joined":
+                problems.append(f"{supply.removeprefix('supply_')} grid is not joined")
         routable = count(figures, "routable_nets", problems)
         unrouted = count(figures, "unrouted_nets", problems)
         if unrouted:

@@ -75,5 +75,12 @@ foreach corner {slow fast} {
   puts $out [format "setup_%s_ns %.3f" $corner [sta::worst_slack -max -corner $corner]]
   puts $out [format "hold_%s_ns %.3f" $corner [sta::worst_slack -min -corner $corner]]
 }
+
+# SUPPLY NETS
+# Every shape of each supply, the SRAM macros' pins included, must join the grid.
+foreach supply {VDD VSS} {
+  set joined [check_power_grid -net $supply -dont_require_terminals]
+  puts $out "supply_${supply} [expr {$joined ? "joined" : "open"}]"
+}
 close $out
 exit
