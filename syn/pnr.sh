@@ -130,7 +130,7 @@ run_unit() {
   echo "running" >"${work}/status.txt"
   local start=${SECONDS}
   local commit
-  commit=$(git rev-parse --short HEAD 2>/dev/null || echo unknown)
+  commit=$(git log -1 --format=%h -- rtl 2>/dev/null || echo unknown)
   if [[ -n $(git status --porcelain -- rtl 2>/dev/null) ]]; then
     commit+="+changes"
   fi
