@@ -2,8 +2,12 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # UNIT
 SBY_UNIT ?= cmd_decoder
-export DESIGN_NAME = sby_$(SBY_UNIT)
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+SBY_TOP ?= sby_$(SBY_UNIT)
+export DESIGN_NAME = $(SBY_TOP)
+export DESIGN_NICKNAME = sby_$(SBY_UNIT)
+ifneq ($(SBY_TOP_PARAMS),)
+export VERILOG_TOP_PARAMS = $(SBY_TOP_PARAMS)
+endif
 
 # FLOORPLAN
 # The core side is set by syn/pnr.sh from the synthesized area and the port count.
@@ -19,6 +23,12 @@ endif
 # PLACEMENT AND TIMING REPAIR
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
+
+# The trigger manager's read multiplexers routed with thousands of violations
+# at the common density, so its cells are spread over a sparser core.
+ifeq ($(SBY_UNIT),trigger_mgr)
+export PLACE_DENSITY = 0.42
+endif
 
 # POWER GRID
 export PDN_TCL = $(SBY_ROOT)/syn/pnr_pdn.tcl
