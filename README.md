@@ -55,31 +55,36 @@ The test command is:
 make lint elab test mutants formal coverage
 ```
 
+`.ci/run` installs what is missing and runs these six targets one at a time,
+so that one failing stage does not stop the others, and ends with one line
+`N passed, N failed` over every check.
+
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/sby_sim.f`), waivers in `rtl/sby_lint.vlt`, and slang on the top-level testbench |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (`syn/elab.ys`) |
-| `make test` | the C model self-test, the unit testbenches under `dv/unit` and the top-level tests of `dv/tests/top_tests.txt` |
-| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the RTL) against the tests named there |
-| `make formal` | SymbiYosys checks under `dv/formal`, each with its proof kind and depth |
-| `make coverage` | line and branch coverage of the RTL and the cover points of `doc/test_plan.rst` over every test; fails below 90 % or on an unhit point that `dv/coverage/exclusions.txt` does not list with its reason |
-| `make synth` | synthesis in the OpenROAD flow for IHP SG13G2, with the triplication count and slow-corner timing (outside CI) |
-| `make netlist-sim` | the netlist of the last `make synth` started from X in Icarus, then top-level tests (the upset test among them) on the netlist under Verilator (outside CI) |
-| `make power` | OpenSTA power of the synthesized netlist from netlist-simulation VCDs at 1e-6 and 1e-3 (outside CI) |
-| `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`), with routing, DRC and slow and fast corner slack per unit (outside CI) |
-| `make unit-timing` | each unit synthesized alone and timed at the slow corner (outside CI) |
+| `make test` | the C model self-test, the unit testbenches under `dv/unit` and the top-level tests of `dv/tests/top_tests.txt`, each run once on models built with line, branch and cover-point coverage |
+| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy of the RTL, never to the product) against the tests named there; the two rows of `dv/mutants/waived.txt` run their equivalence proofs instead |
+| `make formal` | SymbiYosys checks under `dv/formal`, in parallel, each with its proof kind and depth |
+| `make coverage` | reads the runs of `make test`: line and branch coverage of the RTL and the cover points of `doc/test_plan.rst`; fails below 90 % or on an unhit point that `dv/coverage/exclusions.txt` does not list with its reason |
+| `make synth` | whole-block synthesis in the OpenROAD flow for IHP SG13G2, one unit at a time, with cells per unit, the triplication count, and slow-corner timing before and after buffering (outside CI) |
+| `make netlist-sim` | the netlist of the last `make synth` started from X in Icarus, then top-level tests (the upset test among them) on the netlist under Verilator, every net traced (outside CI) |
+| `make power` | OpenSTA power of the synthesized netlist from netlist-simulation VCDs at 1e-6 and 1e-3; fails below 90 % of cell pins annotated from the VCD (outside CI) |
+| `make unit-timing` | each unit synthesized alone and timed at the slow corner against the port budgets of `syn/constraint.sdc`, then the check that every connection through logic on both sides fits its budgets (outside CI) |
+| `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`), with routing, DRC and slow and fast corner slack per unit; `syn/pnr.sh --signoff` re-times a finished layout against a given SDC (outside CI) |
 | `make flop-counts` | regenerates `dv/tb/sby_flop_counts.svh`, the flops per clock branch; `make test` fails if it is stale |
 
-Tools: Verilator 5, slang, Yosys with read_slang, gcc, SymbiYosys. The
-OpenROAD flow with the IHP SG13G2 kit and Icarus Verilog are needed for
+Tools: Verilator 5, slang, Yosys with read_slang, gcc, SymbiYosys and eqy.
+The OpenROAD flow with the IHP SG13G2 kit and Icarus Verilog are needed for
 `synth`, `netlist-sim`, `power`, `pnr` and `unit-timing`. The test plan
-with its cover points is `doc/test_plan.rst`.
+with its cover points is `doc/test_plan.rst`, and the timing budgets are in
+`doc/timing.rst`.
 
 ## Measured results
 
 Figures from one run of each target on this repository. Simulation
 figures come from the fixed seeds of `dv/tests/top_tests.txt` and the unit
-testbenches. Synthesis figures are before placement.
+testbenches.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -87,23 +92,85 @@ testbenches. Synthesis figures are before placement.
 | Empty-event latency, idle chip, four lanes | 24 cycles | at most 64 | `make test` (`top_empty_event`) |
 | Payload utilization, four lanes, 1e-3 random clusters, plain | 98.1 % | at least 90 % | `make test` (`top_utilization`) |
 | Payload utilization, four lanes, 1e-3 random clusters, binary tree | 95.4 % | at least 90 % | `make test` (`top_utilization`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 4.03 % of 31,267 flops | at most 15 % | `make test` (`top_power_low_occ`) |
-| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 32.5 % of 31,267 flops | none | `make test` (`top_power_high_occ`) |
+| Encoder rate, four lanes, binary tree, ToT off, clusters of 2 to 10, builder backlog waiting | 2.62 regions per cycle along eta, 2.67 along phi (the output held the encoder in 28 % of the phi window) | at least 2.0 | `make test` (`top_encoder_rate`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 4.04 % of 31,357 flops | at most 15 % | `make test` (`top_power_low_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes | 4.04 % of 31,357 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
+| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 32.4 % of 31,357 flops | none | `make test` (`top_power_high_occ`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
+| Binary-tree against plain event size, cluster size 2 to 10, 1e-6 | tree smaller at all 4 points (40 events with hits per point) | tree never larger | `make test` (`top_tree_vs_plain_low_occ`) |
+| Triggers in flight with the output held | 64 accepted, the 65th and 66th refused, all 64 out in trigger order after release, at one and four lanes | 64 | `make test` (`top_in_flight_held`) |
+| Overflow of a 576-region segment behind a held builder | 396 regions kept, EOC_OVERFLOW +180, as predicted from the specified capacity | as specified | `make test` (`top_eoc_overflow_held`) |
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.40 (3.29 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 100 % (303 of 303 lines, 364 of 364 branches, simulation-only assertion sections excluded) | 90 % | `make coverage` |
-| Test plan cover points | 366 of 369 hit, 3 listed in `dv/coverage/exclusions.txt` with their reason | all hit or listed | `make coverage` |
-| Planted faults killed | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waived.txt`) | all, at most two waived | `make mutants` |
-| Formal checks | 15 of 15 tasks pass (6 unbounded proofs, 4 bounded at depth 6 to 24, 5 covers) | all pass | `make formal` |
-| Whole block: cells, area | 535,256 cells, 8.27 mm^2 with 2.24 mm^2 of SRAM (netlist before the EoC area cut and the builder's head flags) | none | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner, before buffering | -75.7 ns (same netlist) | at least 0 | `make synth` |
+| Line and branch coverage of the RTL (Verilator's points) | 99.9 % (334 of 334 lines, 401 of 402 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
+| Test plan cover points | 369 of 369 hit, none excluded | all hit or listed | `make coverage` |
+| Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
+| Formal checks | 24 of 24 tasks pass (7 unbounded proofs, 9 bounded at depth 6 to 16, 8 covers) | all pass | `make formal` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 21.2 minutes on 6 of the 8 cores (`taskset -c 0-5`) and 40.2 minutes on 2 cores (`taskset -c 6,7`), the two runs side by side with a layout on the same machine; 126 passed, 0 failed in each | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| Whole block: cells, flops, area | 285,904 cells, 27,732 flops, 6.29 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing, before placement | +1.76 ns, no failing endpoint, reset +5.56 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | 118 of 118 control output bits known; `empty_event`, `boundary_63` and `upsets` pass (same netlist) | all known, one test passes | `make netlist-sim` |
-| Power, typical corner, before placement, 4,000-cycle window | 7.94 mW at 1e-6 and 1 MHz triggers, 55.4 mW at 1e-3 (same netlist, activity partly estimated, see known issues) | reported | `make power` |
-| Per-unit worst setup slack at 12.5 ns, slow corner | every unit met, from +1.79 ns (event builder) to +8.01 ns (command decoder); EoC buffer +4.37 ns with the SRAM macro as a black box | at least 0 | `make unit-timing` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners | 7 of 14 units routed with no DRC violation and positive setup and hold slack (power controller, command decoder, registers, lane framer, lane distributor, block splitter, skid buffer); 7 not yet laid out | every unit passes | `make pnr` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | all 14 units met, from +0.11 ns (register file) to +5.70 ns (block splitter); event builder +0.38, column sequencer +0.41, EoC buffer +0.87 with the SRAM's slow Liberty | at least 0 | `make unit-timing` |
+| Connections through logic on both sides of a unit boundary | 53, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
+| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after reset; `empty_event`, `boundary_63` and `upsets` pass (netlist of the RTL before the last area cuts, see known issues) | all known, one test passes | `make netlist-sim` |
+| Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers, 38.0 mW at 1e-3, 100 % of cell pins annotated from the VCD (same earlier netlist) | reported | `make power` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners | not passed: trigger manager and EoC buffer (three SRAM macros) routed with no open net and no DRC violation, positive setup and hold slack at both corners against 3.0 ns port delays (setup +2.37 and +2.70 ns slow, hold +0.20 and +0.07 ns fast), but -0.13 and -1.57 ns slow setup against the unit budgets; other units not laid out on the current RTL (see known issues) | every unit passes | `make pnr` |
+
+The whole-block figures come from the RTL before the register file's
+registered status events. The cells per unit of that run (`make synth`,
+typical-library areas) are:
+
+| unit | instances | cells | share | flops | standard-cell area um^2 |
+|---|---|---|---|---|---|
+| event builder | 1 | 123,295 | 43.1 % | 6,424 | 1,411,911 |
+| EoC buffer (without its SRAM) | 8 | 64,657 | 22.6 % | 11,232 | 1,146,632 |
+| stream assembler | 1 | 39,223 | 13.7 % | 2,272 | 513,347 |
+| column sequencer | 8 | 19,961 | 7.0 % | 1,656 | 286,532 |
+| trigger manager | 1 | 12,030 | 4.2 % | 1,594 | 219,840 |
+| skid buffer | 4 | 9,404 | 3.3 % | 2,306 | 189,247 |
+| ToT packer | 1 | 5,676 | 2.0 % | 549 | 82,993 |
+| hit-map encoder | 1 | 5,113 | 1.8 % | 593 | 80,137 |
+| registers | 1 | 3,067 | 1.1 % | 334 | 45,056 |
+| lane framer | 4 | 1,789 | 0.6 % | 528 | 45,784 |
+| lane distributor | 1 | 861 | 0.3 % | 135 | 14,544 |
+| block splitter | 1 | 533 | 0.2 % | 72 | 8,265 |
+| command decoder | 1 | 203 | 0.1 % | 37 | 3,638 |
+| power controller | 1 | 86 | 0.0 % | 0 | 1,368 |
+
+The event builder's eight entry queues hold most of its cells, and the EoC
+buffers are mostly flops. The earlier 535,256 cells came from one flat ABC
+mapping of the whole block, which duplicates far more logic than a mapping
+per unit. The shared copy load of the triplicated register, the sequencer's
+unreset region data, and the narrower queue refill and slot routes of the
+builder removed about 9,000 further cells.
+
+Timing composes as follows. Each unit is timed alone against one SDC, in
+which a port's budget is the time the unit's own logic may use on it. For
+every connection that passes through logic in both units, the two budgets
+add up to at most 12.5 ns less a 1.0 ns wire margin (0.5 ns less again
+through the OR of a shared clock request in `sby_top`). The block therefore
+meets 12.5 ns at the slow corner when every unit shows positive slack in
+`make unit-timing` and every wire between units, with its branch clock skew,
+stays within 1.0 ns after layout. `doc/timing.rst` lists the connections and
+their budgets.
+
+The formal checks, with their kind, size and depth:
+
+| check | tasks, kind and depth | size |
+|---|---|---|
+| trigger manager | `prove` unbounded (k-induction, depth 3), `reset` bounded at depth 6, `cover` at depth 10, `cover_full` fills all 64 ITAGs and reaches the refusal of the next trigger (depth 68) | full |
+| TMR register | `prove` unbounded (pdr), `cover` at depth 8 | full |
+| lane distributor | `prove` and `readback` unbounded (pdr), `track` unbounded (k-induction, depth 3), `cover` at depth 24 | full |
+| command decoder | `prove` unbounded (pdr), `cover` at depth 12 | full |
+| EoC buffer | `bmc` bounded at depth 9 | full |
+| EoC buffer | `deep_order` and `deep_rest` bounded at depth 11, past the SRAM round trip (step 10); `overflow` and `overflow_no_trunc` bounded at depth 14 and 16, with real drops; covers at depth 12 and 14 | 4 rows, 2 flag rows, 1 prefetch row |
+| event builder | `queue` unbounded (k-induction, depth 3): arrival order, each entry leaves once, held count | one full-size queue |
+| event builder | `order` bounded at depth 9: regions in ccol and qrow order within an event, events in ITAG order, nothing after a stream end in a beat; `once` bounded at depth 9: a chosen entry leaves at most once and before its event ends; `progress` bounded at depth 14: with the output ready and the next event complete, the output is empty at most 2 cycles in a row; `cover` at depth 9 | select with 2 groups |
+
+The formal properties of the trigger manager, TMR register, command decoder,
+EoC buffer and event builder also run as concurrent assertions in
+simulation, written in the assertion section of each module.
 
 ## Known issues
 
@@ -111,69 +178,86 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Timing of the whole block. The last whole-block synthesis (before the EoC
-  buffer's area cut and the event builder's head flags) shows a worst setup
-  slack of -75.7 ns at the slow corner (`make synth`). Three unbuffered nets
-  of fanout 522 to 1,025 in the stream assembler give 72 ns of that path,
-  because the flow's synthesis inserts no buffers. Inside that netlist the
-  event builder ends at -37.7 ns, the EoC buffer at -25.8 ns, the registers
-  at -2.95 ns and the sequencer at -0.89 ns, with the same cause. These
-  figures come from an OpenSTA query that is not a make target. The block
-  has not been timed after buffering and placement. Every unit meets 12.5 ns alone
-  at the slow corner (`make unit-timing`); the event builder did so at the
-  second attempt, with registered head flags per queue entry and unary
-  region counts in its walk.
-- Area. The block synthesizes to 535,256 cells (8.27 mm^2, of which 2.24 mm^2 is SRAM) in the last whole-block run, well past the architecture's
-  estimate. The EoC buffers were cut by a third (one buffer from 194,707 to
-  130,627 um^2 of standard cells, with `syn/unit_timing.sh`'s mapping and
-  `stat -liberty`), and their flops are now half of their area.
-- Synthesis run time. The flow's synthesis step takes about 50 minutes on a
-  loaded machine, nearly all of it in ABC.
-- Layout. `make pnr` does not pass yet. Seven of the 14 units are routed with no DRC
-  violation and positive setup and hold slack at both corners. The trigger
-  manager's and the ToT packer's layouts had not finished (the trigger
-  manager's router still had 6,603 violations after its second pass); the
-  sequencer, hit-map encoder, stream assembler, event builder and EoC buffer
-  have not been laid out. The EoC buffer's macro power grid was tried on a
-  one-macro floorplan only. The power controller's gated clock outputs are
-  timed as data outputs when it is laid out alone, and the skid buffer is
-  laid out with its one-bit default type. The registers were laid out before their
-  counter increments were widened to count every column error.
-- Netlist simulation and power were last run on a netlist synthesized before
-  the EoC buffer's area cut and the event builder's head flags (535,256
-  cells), and have not been repeated on the current RTL. On that netlist
-  `make netlist-sim` passed: every control output known after reset from X
-  in Icarus, and `top_empty_event`, `top_boundary_63` and `top_upsets` under
-  Verilator. `make power` gave 7.94 mW at 1e-6 and 55.4 mW at 1e-3 (typical
-  corner, 4,000-cycle window, before placement, no clock tree). Only 9 % of
-  the cell pins took their activity from the VCD, because Verilator leaves
-  names that begin with an underscore out of the trace, so most
-  combinational activity is OpenSTA's estimate. Building the netlist model
-  with `--trace-underscore` should close that gap.
-- The netlist upset test forces flops by their synthesized names, so a
-  change of the flow's naming stops its build (it cannot pass silently).
-- Three cover points of the test plan, the overflow truncation causes, are
-  listed in `dv/coverage/exclusions.txt`. Their stimulus runs in
-  `top_eoc_overflow_oldest` and `top_cut_to_tag`, but the cover monitor takes
-  an event's cause when the event is decoded, before the scoreboard predicts
-  overflow at its end-of-test check, so they are not counted.
-- Formal. The EoC buffer's formal check is a bounded proof at depth 9,
-  which ends before a row makes the round trip through the SRAM macro
-  (depth 14 did not finish in 15 minutes). The two-row bound of its write
-  queue rests on an argument, assertions in simulation and bounded proofs
-  at depth 12 and 24. 64 triggers in flight is reached only by the
-  unbounded proof, not by a cover trace.
-- With the lanes running, a 576-region segment does not overflow its
-  buffer, because the builder drains the oldest segment while it is still
-  being written. The specification does not say whether it may, so
-  `top_eoc_overflow_oldest` accepts either outcome, and the EOC_OVERFLOW
-  count is checked against the regions missing from the output rather than
-  predicted.
-- The lane distributor computes its ready from block data that is not reset
-  while its input valid is low. It has no effect on a handshake today.
-- CI time. Instrumented coverage runs are 2.5 to 4 times slower than those
-  of `make test`, and CI with coverage took 46 minutes here on a machine that was also
-  running a synthesis and two layouts.
+- Layout. `make pnr` does not pass. The trigger manager (16,230 cells, 940 um
+  core) and the EoC buffer (11,499 cells and three SRAM macros with a 40 um
+  halo, 970 um core, VDD!, VDDARRAY! and VSS! joined to the grid) were laid
+  out on the RTL before this release's changes to them. Both route with no
+  open net and no router DRC violation, and meet setup and hold at the slow
+  and fast corners with 3.0 ns on every port. Re-timed with the unit
+  budgets of `syn/constraint.sdc` (`syn/pnr.sh --signoff`), the trigger
+  manager misses setup by 0.13 ns on `o_seu_corrected` (now registered in
+  the RTL, not laid out) and the EoC buffer by 1.57 ns on `o_free_slots`,
+  `o_clk_req` and `o_ent`, because the unit's own clock latency after clock
+  tree synthesis counts against its output budgets. The trigger manager's
+  earlier router congestion is gone at 0.30 core utilization and 0.42
+  placement density. The ToT packer and hit-map encoder layouts were started
+  and stopped before they finished. The column sequencer, registers, lane
+  distributor, stream assembler and event builder were not laid out, and the
+  command decoder, lane framer, block splitter, power controller and skid
+  buffer passed in an earlier layout on older RTL with 3.0 ns port delays
+  and have not been re-signed with the budgets. The full event builder
+  synthesizes to 173,971 cells in the layout flow, so `make pnr` lays it out
+  at two column groups (`event_builder_reduced`, `NUM_GROUPS` = 2, about
+  25,000 cells in a generic synthesis); that layout has not run. The flow's
+  antenna repair after detailed route took 15 to 20 minutes per pass here.
+- Whole-block timing is before placement, with zero wire length and an
+  ideal clock (no clock tree, no gating-cell delay), so placement will use
+  part of the +1.76 ns. The figure `make synth` prints before buffering is
+  not a timing result. The cell count depends on how ABC is split (535,256
+  cells flat, 285,904 one unit at a time).
+- Unit timing is before placement, without wire load or clock latency. In
+  layout a unit's own clock latency counts against its outputs (0.94 ns in
+  the trigger manager's layout). The column sequencer's `o_timeouts` and
+  `o_errors` (+0.07 ns) and the voted outputs of the triplicated registers
+  (2.0 ns budgets) are the ports most likely to fail in layout until they
+  are registered. The 1.0 ns wire margin assumes balanced branch clock trees
+  and has not been checked after layout.
+- `make netlist-sim` and `make power` ran on the netlist of an earlier
+  synthesis (the RTL before this release's area cuts, the register file's
+  registered status events and the trigger manager's registered upset
+  count), not on the netlist of the last `make synth`. A Verilator build of
+  the whole netlist takes over an hour here and peaked at 12 GB. The upset
+  test's flop names for the current hierarchy were checked by reading the
+  netlist, not by simulating it. The power figures are taken with the VCD
+  time stamps scaled to the 12.5 ns clock (the testbench clock runs at
+  50 ns), and the script with that scaling has not been run end to end.
+- The EoC buffer's full-size formal check is bounded at depth 9. Its deep
+  checks run at a reduced size, start the data registers at zero and allow
+  no clear and no reset after the first; random initial data, clear and
+  reset are checked only at full size to depth 9, and so is the three-row
+  prefetch realignment.
+- The event builder's select proofs are bounded (depth 9, and 14 for
+  progress), at 2 groups with at most 2 or 3 events in the select, a
+  constant configuration and no clear. The queue and the select are proved
+  apart, the select assuming the head flags that the queue is proved to
+  give. The hit-limit and mark stages are covered by simulation only. The
+  simulation twin of the progress property counts only while every EoC
+  buffer is empty, with a bound of 3 cycles.
+- The specified overflow capacity of 396 regions per group is exact only
+  with the builder held in an older event. `top_eoc_overflow_oldest`, where
+  the builder drains the segment itself, checks the specified lower bound
+  and the prefix rule. It also compares EOC_OVERFLOW with the regions missing
+  from the output, which is a comparison of two design outputs. The 396
+  figure includes the builder's queue depth.
+- M06 is proved equivalent with Yosys `equiv_induct` on `sby_event_select`,
+  not with eqy, because eqy cuts its partitions at matched flops and cannot
+  relate `started_r` and `last_r`. The base case rests on both copies
+  leaving reset in the same state.
+- `make mutants` builds each testbench once with every planted line behind
+  a run-time select, so a mutant's copy is not an exact one-line build. Each
+  copy must pass its tests with no mutant selected before its kills count.
+- At 1e-6 each point of `top_tree_vs_plain_low_occ` rests on 40 events with
+  hits. `top_encoder_rate` reads the encoder's ports, so it does not run on
+  the netlist.
+- The lane distributor's formal properties were not mapped one by one to
+  the module's concurrent assertions. The new ready rule has both forms, and
+  the module carries its own assertion set, but a twin for each formal
+  property (progress and data tracking among them) has not been checked.
+- In simulation there is no upset input, so the assertion twins of the TMR
+  register's upset properties check the count against the disagree flags.
+- `.ci/run` installs missing tools with apt, but sby, eqy and slang are not
+  Debian packages, so a machine without them stops with "required tool ...
+  is not available".
 - Later work from the requirements is not built: per-region ToT histograms,
   a self-triggered mode, the aggregation input, parity on the EoC buffers, a
   PRBS generator and a fine-time field.
