@@ -89,61 +89,66 @@ module sby_col_seq
   endfunction
 
   // STATE
-  seg_t        [   SEGS-1:0]           seg_r;
-  seg_t        [   SEGS-1:0]           seg_nxt;
-  itagl_t                              trig_ptr_r;  // ITAGLs already strobed to the matrix
-  itagl_t                              trig_ptr_nxt;
-  itagl_t                              probe_ptr_r;
-  itagl_t                              probe_ptr_nxt;
+  seg_t        [        SEGS-1:0]           seg_r;
+  seg_t        [        SEGS-1:0]           seg_nxt;
+  itagl_t                                   trig_ptr_r;  // ITAGLs already strobed to the matrix
+  itagl_t                                   trig_ptr_nxt;
+  itagl_t                                   probe_ptr_r;
+  itagl_t                                   probe_ptr_nxt;
 
-  logic                                read_open_r;
-  logic                                read_open_nxt;
-  logic        [ GCOL_W-1:0]           read_col_r;
-  logic        [ GCOL_W-1:0]           read_col_nxt;
-  logic                                read_seen_r;
-  logic                                read_seen_nxt;
-  logic        [ QROW_W-1:0]           read_qrow_r;
-  logic        [ QROW_W-1:0]           read_qrow_nxt;
-  logic        [TIMER_W-1:0]           read_timer_r;
-  logic        [TIMER_W-1:0]           read_timer_nxt;
+  logic                                     read_open_r;
+  logic                                     read_open_nxt;
+  logic        [      GCOL_W-1:0]           read_col_r;
+  logic        [      GCOL_W-1:0]           read_col_nxt;
+  logic                                     read_seen_r;
+  logic                                     read_seen_nxt;
+  logic        [      QROW_W-1:0]           read_qrow_r;
+  logic        [      QROW_W-1:0]           read_qrow_nxt;
+  logic        [     TIMER_W-1:0]           read_timer_r;
+  logic        [     TIMER_W-1:0]           read_timer_nxt;
 
-  logic                                wr_valid_r;
-  logic                                wr_valid_nxt;
-  sby_eoc_wr_t                         wr_r;
-  sby_eoc_wr_t                         wr_nxt;
+  logic                                     wr_valid_r;
+  logic                                     wr_valid_nxt;
+  sby_eoc_wr_t                              wr_r;
+  sby_eoc_wr_t                              wr_nxt;
+
+  logic        [     COUNT_W-1:0]           timeouts_r;
+  logic        [     COUNT_W-1:0]           timeouts_nxt;
+  logic        [COL_ERRORS_W-1:0]           errors_r;
+  logic        [COL_ERRORS_W-1:0]           errors_nxt;
 
   // COMBINATIONAL
-  itagl_t                              open_ptr;  // oldest ITAGL not yet closed
-  logic        [   SEGS-1:0][COLS-1:0] stat_match;
-  logic        [   SEGS-1:0][COLS-1:0] stat_late;
-  logic        [   SEGS-1:0][COLS-1:0] seg_abort;
-  logic        [   COLS-1:0]           stat_ignore;
-  logic        [   COLS-1:0]           stat_error;
-  logic        [   COLS-1:0]           read_sel;
-  logic        [   COLS-1:0]           beat_of_read;
-  logic        [   COLS-1:0]           beat_take;
-  logic        [   COLS-1:0]           beat_ignore;
-  logic        [   COLS-1:0]           beat_error;
-  logic        [COUNT_W-1:0]           stat_errors;
-  logic        [COUNT_W-1:0]           beat_errors;
-  logic                                read_beat;
-  logic                                read_take;
-  logic                                read_last;
-  logic                                read_late;
-  logic        [   COLS-1:0]           read_pending;
-  logic        [   COLS-1:0]           read_hot;
-  logic                                read_free;
-  logic                                watermark_ok;
-  logic                                read_go;
-  logic                                any_error;
-  logic                                seg_done;
-  logic                                close_region;
-  logic                                close_empty;
-  logic                                seg_close;
-  logic                                probe_go;
-  seg_t                                seg_new;
-  seg_t        [   SEGS-1:0]           seg_upd;
-  logic        [   SEGS-1:0]           seg_waiting;
+  itagl_t                                   open_ptr;  // oldest ITAGL not yet closed
+  logic        [        SEGS-1:0][COLS-1:0] stat_match;
+  logic        [        SEGS-1:0][COLS-1:0] stat_late;
+  logic        [        SEGS-1:0][COLS-1:0] seg_abort;
+  logic        [        COLS-1:0]           stat_ignore;
+  logic        [        COLS-1:0]           stat_error;
+  logic        [        COLS-1:0]           read_sel;
+  logic        [        COLS-1:0]           beat_of_read;
+  logic        [        COLS-1:0]           beat_take;
+  logic        [        COLS-1:0]           beat_ignore;
+  logic        [        COLS-1:0]           beat_error;
+  logic        [     COUNT_W-1:0]           stat_errors;
+  logic        [     COUNT_W-1:0]           beat_errors;
+  logic                                     read_beat;
+  logic                                     read_take;
+  logic                                     read_last;
+  logic                                     read_late;
+  logic        [        COLS-1:0]           read_pending;
+  logic        [        COLS-1:0]           read_hot;
+  logic                                     read_free;
+  logic                                     watermark_ok;
+  logic                                     read_go;
+  logic                                     any_error;
+  logic                                     seg_done;
+  logic                                     close_region;
+  logic                                     close_empty;
+  logic                                     seg_close;
+  logic                                     probe_go;
+  seg_t                                     seg_new;
+  seg_t        [        SEGS-1:0]           seg_upd;
+  logic        [        SEGS-1:0]           seg_waiting;
 
   // ANSWER CLASSIFICATION
   // Anything for an ITAGL that is already closed (late after an abort, or
@@ -203,11 +208,18 @@ module sby_col_seq
 
   assign o_abort      = seg_abort[0] | seg_abort[1];
   assign o_abort_itag = (seg_abort[1] != '0) ? seg_r[1].itag : seg_r[0].itag;
-  assign o_timeouts   = count_ones(o_abort);
+
+  // STATUS COUNTS
+  // Both counts are registered, so that no path runs from the column bus
+  // through the unit to the status counters.
+  assign timeouts_nxt = count_ones(o_abort);
 
   assign stat_errors  = count_ones(stat_error);
   assign beat_errors  = count_ones(beat_error);
-  assign o_errors     = COL_ERRORS_W'(stat_errors) + COL_ERRORS_W'(beat_errors);
+  assign errors_nxt   = COL_ERRORS_W'(stat_errors) + COL_ERRORS_W'(beat_errors);
+
+  assign o_timeouts   = timeouts_r;
+  assign o_errors     = errors_r;
 
   // READ ISSUE
   // Columns are read in order, so a column with hits waits for every column
@@ -341,6 +353,8 @@ module sby_col_seq
       wr_r.has_region <= 1'b0;
       wr_r.seg_end    <= 1'b0;
       wr_r.seg_trunc  <= 1'b0;
+      timeouts_r      <= '0;
+      errors_r        <= '0;
     end else begin
       seg_r           <= seg_nxt;
       trig_ptr_r      <= trig_ptr_nxt;
@@ -355,6 +369,8 @@ module sby_col_seq
       wr_r.has_region <= wr_nxt.has_region;
       wr_r.seg_end    <= wr_nxt.seg_end;
       wr_r.seg_trunc  <= wr_nxt.seg_trunc;
+      timeouts_r      <= timeouts_nxt;
+      errors_r        <= errors_nxt;
     end
   end
 
@@ -373,8 +389,12 @@ module sby_col_seq
     end
   end
 
+  // A count register that is not zero keeps the clock running for one more
+  // edge, which returns it to zero. Otherwise the gated clock would hold the
+  // count and the status counters would add it again every cycle.
   assign o_clk_req = i_clear || (|i_stat_valid) || (|i_beat_valid) || (trig_ptr_r != i_alloc_ptr) ||
-      probe_go || read_go || read_open_r || (|seg_waiting) || close_empty || wr_valid_r;
+      probe_go || read_go || read_open_r || (|seg_waiting) || close_empty || wr_valid_r ||
+      (timeouts_r != '0) || (errors_r != '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -436,10 +456,16 @@ module sby_col_seq
     (seg_abort[0] == '0) || (seg_abort[1] == '0));
 
   a_timeouts_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timeouts <= COUNT_W'(COLS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) timeouts_r <= COUNT_W'(COLS));
 
   a_errors_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_errors <= COL_ERRORS_W'(2 * COLS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) errors_r <= COL_ERRORS_W'(2 * COLS));
+
+  a_timeouts_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 timeouts_r == $past(timeouts_nxt));
+
+  a_errors_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 errors_r == $past(errors_nxt));
 
   a_write_in_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid_nxt |-> seg_r[0].valid);
@@ -450,7 +476,8 @@ module sby_col_seq
         (probe_ptr_nxt == probe_ptr_r) && (read_open_nxt == read_open_r) &&
         (read_col_nxt == read_col_r) && (read_seen_nxt == read_seen_r) &&
         (read_qrow_nxt == read_qrow_r) && (read_timer_nxt == read_timer_r) &&
-        (wr_valid_nxt == wr_valid_r) && (wr_nxt == wr_r))
+        (wr_valid_nxt == wr_valid_r) && (wr_nxt == wr_r) && (timeouts_nxt == timeouts_r) &&
+        (errors_nxt == errors_r))
   else $error("group %0d: state changes with the clock request low", GROUP);
 `endif
 

@@ -2,14 +2,14 @@
 
 // FLOPS PER CLOCK BRANCH
 localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
-    207,  // SEQ 0
-    207,  // SEQ 1
-    207,  // SEQ 2
-    207,  // SEQ 3
-    207,  // SEQ 4
-    207,  // SEQ 5
-    207,  // SEQ 6
-    207,  // SEQ 7
+    214,  // SEQ 0
+    214,  // SEQ 1
+    214,  // SEQ 2
+    214,  // SEQ 3
+    214,  // SEQ 4
+    214,  // SEQ 5
+    214,  // SEQ 6
+    214,  // SEQ 7
     1407,  // EOC 0
     1407,  // EOC 1
     1407,  // EOC 2
@@ -34,4 +34,4 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 36;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 31357;
+localparam int unsigned SBY_TOTAL_FLOPS = 31413;
