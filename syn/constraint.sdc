@@ -59,8 +59,6 @@ set port_budgets {
     i_addr 8.5
     i_in_flight 8.0
     i_trig_accepted 4.5
-    i_col_timeouts 4.5
-    i_col_errors 4.5
     i_hit_limit_trunc 4.5
     i_trig_seu 4.5
     i_cmd_locked 8.5
@@ -70,8 +68,6 @@ set port_budgets {
   }
   sby_col_seq {
     i_free_slots 7.5
-    o_timeouts 7.0
-    o_errors 7.0
     o_clk_req 10.5
   }
   sby_eoc_buffer {
