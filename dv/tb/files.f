@@ -6,3 +6,5 @@ dv/tb/sby_tb_serializer.sv
 dv/tb/sby_tb_tests.sv
 dv/tb/sby_tb_cover.sv
 dv/tb/tb_top.sv
+dv/formal/lane_distributor/fv_lane_distributor_check.sv
+dv/tb/sby_tb_bind_lane_distributor.sv

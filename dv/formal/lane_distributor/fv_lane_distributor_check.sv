@@ -574,6 +574,7 @@ module fv_lane_distributor_check
   longint rb_deals_waiting = 0;  // with a data block waiting
   longint markers = 0;
   longint changes_with_backlog = 0;
+  longint four_to_one_with_backlog = 0;
   longint tracked_out = 0;
   longint pairs_one_lane = 0;
   longint pairs_two_lanes = 0;
@@ -585,6 +586,8 @@ module fv_lane_distributor_check
       rb_deals_waiting += longint'(rb_deal && i_valid);
       markers += longint'(marker_push);
       changes_with_backlog += longint'(change_r && deal && occ_r != '0);
+      four_to_one_with_backlog += longint'(change_r && deal && fmt_r.lane_code == LANES_4 &&
+                                           expect_fmt.lane_code == LANES_1 && occ_r[3] != '0);
       for (int t = 0; t < 2; t++) begin
         if (entered_r[t] && !left_r[t] && pop[lane_r[t]] && leave[t]) begin
           tracked_out++;
@@ -599,11 +602,13 @@ module fv_lane_distributor_check
   end
 
   final begin
-    $display({"lane distributor checker: %0d data blocks, %0d read-back blocks (%0d with data ",
-              "waiting), %0d format markers, %0d format changes with a backlog, %0d tracked ",
-              "blocks out, %0d pairs out in one lane and %0d in two"}, data_deals, rb_deals,
-             rb_deals_waiting, markers, changes_with_backlog, tracked_out, pairs_one_lane,
-             pairs_two_lanes);
+    $write("lane distributor checker: %0d data blocks, %0d read-back blocks", data_deals,
+           rb_deals);
+    $write(" (%0d with data waiting), %0d format markers", rb_deals_waiting, markers);
+    $write(", %0d format changes with a backlog (%0d from four lanes to one)",
+           changes_with_backlog, four_to_one_with_backlog);
+    $display(", %0d tracked blocks out, %0d pairs out in one lane and %0d in two", tracked_out,
+             pairs_one_lane, pairs_two_lanes);
   end
 `endif
 
