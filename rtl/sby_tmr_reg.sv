@@ -89,10 +89,10 @@ module sby_tmr_reg #(
     o_disagree == ((copy_q[0] != copy_q[1]) || (copy_q[1] != copy_q[2])));
   a_repair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_disagree |=> !o_disagree);
+  // The write is checked at the copies' inputs, because an upset in the
+  // cycle after the write may already change one copy's output.
   a_write_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |=> o_q == $past(
-      i_wd
-  ) && copy_q[0] == copy_q[1] && copy_q[1] == copy_q[2]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> copy_load && copy_d == i_wd);
 `endif
 
 endmodule
