@@ -223,194 +223,46 @@ module sby_event_builder
   end
 
   // SELECT ORDER
-  // The select output is followed slot by slot. A clear restarts the tracking
-  // from the rewind point, and the first region after it is not compared,
-  // because the regions sent before the clear are unknown here.
-  localparam int unsigned SEEN_W = 2;
-  localparam int unsigned STALL_W = 3;
-  localparam int unsigned STALL_MAX = 3;  // view to queue to select register
+  // The followed entry is the first region popped from an EoC buffer, and
+  // progress is counted only while every EoC buffer is empty, so that the
+  // head event's entries are all in the queues.
+  localparam int unsigned PICK_GROUP_W = $clog2(NUM_GROUPS);
 
-  logic sel_leave;
-  itagl_t out_itag_r;
-  itagl_t out_itag;
-  logic in_event_r;
-  logic in_event;
-  logic have_region_r;
-  logic have_region;
-  logic [CCOL_W-1:0] last_ccol_r;
-  logic [CCOL_W-1:0] last_ccol;
-  logic [QROW_W-1:0] last_qrow_r;
-  logic [QROW_W-1:0] last_qrow;
-  logic out_stream_open_r;
-  logic out_stream_open;
-  logic [SEEN_W-1:0] seen_r;
-  logic [SEEN_W-1:0] seen;
-  logic watch_done;
-  logic stream_closed;
-  logic once_ok;
-  logic region_order_ok;
-  logic event_order_ok;
-  logic stream_ok;
-
-  logic watch_r;
-  itagl_t watch_itag_r;
-  logic [CCOL_W-1:0] watch_ccol_r;
-  logic [QROW_W-1:0] watch_qrow_r;
-
-  assign sel_leave = sel_valid && sel_ready;
-
-  always_comb begin
-    out_itag = out_itag_r;
-    in_event = in_event_r;
-    have_region = have_region_r;
-    last_ccol = last_ccol_r;
-    last_qrow = last_qrow_r;
-    out_stream_open = out_stream_open_r;
-    seen = seen_r;
-    watch_done = 1'b0;
-    stream_closed = 1'b0;
-    once_ok = 1'b1;
-    region_order_ok = 1'b1;
-    event_order_ok = 1'b1;
-    stream_ok = 1'b1;
-
-    for (int k = 0; k < BEAT_SLOTS; k++) begin
-      if (sel_leave && sel_beat.slot[k].valid) begin
-        stream_ok = stream_ok && !stream_closed;
-
-        // Event start
-        if (sel_beat.slot[k].ev_start) begin
-          event_order_ok = event_order_ok && !in_event;
-          stream_ok = stream_ok && (sel_beat.slot[k].first_in_stream == !out_stream_open);
-          in_event = 1'b1;
-          have_region = 1'b0;
-          out_stream_open = 1'b1;
-        end
-        event_order_ok = event_order_ok && in_event && (sel_itag[k] == out_itag);
-
-        // Region
-        if (sel_beat.slot[k].has_region) begin
-          region_order_ok = region_order_ok && (!have_region ||
-              ({sel_beat.slot[k].ccol, sel_beat.slot[k].qrow} > {last_ccol, last_qrow}));
-          have_region = 1'b1;
-          last_ccol = sel_beat.slot[k].ccol;
-          last_qrow = sel_beat.slot[k].qrow;
-          if (watch_r && (sel_itag[k] == watch_itag_r) && (sel_beat.slot[k].ccol == watch_ccol_r) &&
-              (sel_beat.slot[k].qrow == watch_qrow_r)) begin
-            once_ok = once_ok && (seen == '0);
-            seen = SEEN_W'(1);
-          end
-        end
-
-        // Event end
-        if (sel_beat.slot[k].ev_end) begin
-          if (watch_r && (sel_itag[k] == watch_itag_r)) begin
-            once_ok = once_ok && (seen != '0);
-            watch_done = 1'b1;
-          end
-          in_event = 1'b0;
-          out_itag = out_itag + itagl_t'(1);
-          if (sel_beat.slot[k].stream_end) begin
-            out_stream_open = 1'b0;
-            stream_closed   = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_itag_r <= '0;
-      in_event_r <= 1'b0;
-      have_region_r <= 1'b0;
-      last_ccol_r <= '0;
-      last_qrow_r <= '0;
-      out_stream_open_r <= 1'b0;
-    end else if (i_clear) begin
-      out_itag_r <= rw_head;
-      in_event_r <= rw_started;
-      have_region_r <= 1'b0;
-      out_stream_open_r <= rw_stream_open;
-    end else begin
-      out_itag_r <= out_itag;
-      in_event_r <= in_event;
-      have_region_r <= have_region;
-      last_ccol_r <= last_ccol;
-      last_qrow_r <= last_qrow;
-      out_stream_open_r <= out_stream_open;
-    end
-  end
-
-  // WATCHED ENTRY
-  // One region at a time is followed from its pop out of the EoC buffer to
-  // the select output, where it must appear once before its event ends.
-  int   pick_group;
   logic pick;
+  logic [PICK_GROUP_W-1:0] pick_group;
 
   always_comb begin
     pick = 1'b0;
-    pick_group = 0;
+    pick_group = '0;
     for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
       if ((o_pop[g] != '0) && !i_ent[g][0].flag_only) begin
         pick = 1'b1;
-        pick_group = g;
+        pick_group = PICK_GROUP_W'(g);
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      watch_r <= 1'b0;
-      seen_r  <= '0;
-    end else if (!watch_r || watch_done) begin
-      watch_r <= pick;
-      watch_itag_r <= i_ent[pick_group][0].itag;
-      watch_ccol_r <= CCOL_W'(pick_group * CCOL_PER_GROUP + 1) + CCOL_W'(i_ent[pick_group][0].gcol);
-      watch_qrow_r <= i_ent[pick_group][0].qrow;
-      seen_r <= '0;
-    end else begin
-      seen_r <= seen;
-    end
-  end
-
-  // PROGRESS
-  // Counted only while every EoC buffer is empty, so that the head event's
-  // entries are all in the queues.
-  logic [NUM_GROUPS-1:0] out_passed;
-  logic out_complete;
-  logic [STALL_W-1:0] stall_r;
-
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      out_passed[g] = itag_older(out_itag_r, i_commit_ptr[g]);
-    end
-  end
-
-  assign out_complete = itag_older(out_itag_r, i_alloc_ptr) && (&out_passed) && (&i_eoc_empty);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || !out_complete || !sel_ready || sel_valid) begin
-      stall_r <= '0;
-    end else if (stall_r != '1) begin
-      stall_r <= stall_r + STALL_W'(1);
-    end
-  end
-
-  a_entry_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_leave |-> once_ok);
-
-  a_region_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_leave |-> region_order_ok);
-
-  a_event_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_leave |-> event_order_ok);
-
-  a_stream_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_leave |-> stream_ok);
-
-  a_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_r <= STALL_W'(STALL_MAX));
+  sby_event_order_check #(
+      .NUM_GROUPS(NUM_GROUPS),
+      .STALL_MAX(3)  // view to queue to select register
+  ) u_order_check (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (i_clear),
+      .i_rw_head       (rw_head),
+      .i_rw_started    (rw_started),
+      .i_rw_stream_open(rw_stream_open),
+      .i_valid         (sel_valid),
+      .i_beat          (sel_beat),
+      .i_itag          (sel_itag),
+      .i_ready         (sel_ready),
+      .i_pick          (pick),
+      .i_pick_group    (pick_group),
+      .i_pick_ent      (i_ent[pick_group][0]),
+      .i_alloc_ptr     (i_alloc_ptr),
+      .i_commit_ptr    (i_commit_ptr),
+      .i_drained       (&i_eoc_empty)
+  );
 
   a_beat_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_beat.slot[0].valid);

@@ -27,10 +27,10 @@ cover: smtbmc bitwuzla
 [script]
 queue: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_queue.sv fv_event_queue.sv --top fv_event_queue
 queue: prep -top fv_event_queue
-order: read_slang -D SYNTHESIS -D FORMAL -D FV_ORDER sby_pkg.sv sby_event_walk.sv sby_event_select.sv fv_event_select.sv --top fv_event_select
-once: read_slang -D SYNTHESIS -D FORMAL -D FV_ONCE -G WINDOW=2 sby_pkg.sv sby_event_walk.sv sby_event_select.sv fv_event_select.sv --top fv_event_select
-progress: read_slang -D SYNTHESIS -D FORMAL -D FV_PROGRESS sby_pkg.sv sby_event_walk.sv sby_event_select.sv fv_event_select.sv --top fv_event_select
-cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_walk.sv sby_event_select.sv fv_event_select.sv --top fv_event_select
+order: read_slang -D SYNTHESIS -D FORMAL -D FV_ORDER sby_pkg.sv sby_event_walk.sv sby_event_select.sv sby_event_order_check.sv fv_event_select.sv --top fv_event_select
+once: read_slang -D SYNTHESIS -D FORMAL -D FV_ONCE -G WINDOW=2 sby_pkg.sv sby_event_walk.sv sby_event_select.sv sby_event_order_check.sv fv_event_select.sv --top fv_event_select
+progress: read_slang -D SYNTHESIS -D FORMAL -D FV_PROGRESS sby_pkg.sv sby_event_walk.sv sby_event_select.sv sby_event_order_check.sv fv_event_select.sv --top fv_event_select
+cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_walk.sv sby_event_select.sv sby_event_order_check.sv fv_event_select.sv --top fv_event_select
 ~queue: prep -top fv_event_select
 
 [files]
@@ -38,5 +38,6 @@ cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_walk.sv sby_event_
 ../../../rtl/sby_event_queue.sv
 ../../../rtl/sby_event_walk.sv
 ../../../rtl/sby_event_select.sv
+../../../rtl/sby_event_order_check.sv
 fv_event_select.sv
 fv_event_queue.sv

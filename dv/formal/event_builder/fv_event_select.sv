@@ -1,4 +1,4 @@
-// Formal harness of the event select: region and event order, streams, delivery and progress.
+// Formal harness of the event select: an EoC buffer model and the writer's assumptions.
 module fv_event_select
   import sby_pkg::*;
 #(
@@ -22,8 +22,7 @@ module fv_event_select
 
   localparam int unsigned BUF_DEPTH = EOC_VIEW;
   localparam int unsigned BUF_CNT_W = $clog2(BUF_DEPTH + 1);
-  localparam int unsigned SEEN_W = 2;
-  localparam int unsigned STALL_W = 4;
+  localparam int unsigned ENDS_W = $clog2(BEAT_SLOTS + 1);
 
   // END-OF-COLUMN BUFFER MODEL
   // The committed pointer is the writer's ITAG, so it passes a segment as
@@ -37,7 +36,7 @@ module fv_event_select
   logic [NUM_GROUPS-1:0][QROW_W-1:0] wr_qrow_r;
   logic [NUM_GROUPS-1:0][BUF_CNT_W-1:0] shown_r;  // held entries already in the view
   itagl_t alloc_r;
-  itagl_t out_itag_r;  // event leaving or next to leave
+  itagl_t out_itag_r;  // next event to leave the select
 
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] view_valid;
   logic [NUM_GROUPS-1:0][POP_W-1:0] view_pop;
@@ -176,163 +175,51 @@ module fv_event_select
     buf_r <= buf_nxt;
   end
 
-  // OUTPUT TRACKING
-  // The beat is checked slot by slot against the event, region key and
-  // stream state left by the slots before it.
-  logic in_event_r;
-  logic have_region_r;
-  logic [CCOL_W-1:0] last_ccol_r;
-  logic [QROW_W-1:0] last_qrow_r;
-  logic stream_open_r;
-  logic [SEEN_W-1:0] seen_r;
-
-  logic watch_r;
-  itagl_t watch_itag_r;
-  logic watch_flag_r;
-  logic [CCOL_W-1:0] watch_ccol_r;
-  logic [QROW_W-1:0] watch_qrow_r;
-
+  // EVENTS OUT
   logic leave;
-  itagl_t out_itag;
-  logic in_event;
-  logic have_region;
-  logic [CCOL_W-1:0] last_ccol;
-  logic [QROW_W-1:0] last_qrow;
-  logic stream_open;
-  logic [SEEN_W-1:0] seen;
-  logic stream_closed;
-  logic once_ok;
-  logic region_order_ok;
-  logic event_order_ok;
-  logic stream_ok;
+  logic [ENDS_W-1:0] ends;
 
   assign leave = sel_valid && i_ready;
 
   always_comb begin
-    out_itag = out_itag_r;
-    in_event = in_event_r;
-    have_region = have_region_r;
-    last_ccol = last_ccol_r;
-    last_qrow = last_qrow_r;
-    stream_open = stream_open_r;
-    seen = seen_r;
-    stream_closed = 1'b0;
-    once_ok = 1'b1;
-    region_order_ok = 1'b1;
-    event_order_ok = 1'b1;
-    stream_ok = 1'b1;
-
+    ends = '0;
     for (int k = 0; k < BEAT_SLOTS; k++) begin
-      if (leave && sel_beat.slot[k].valid) begin
-        stream_ok = stream_ok && !stream_closed;
-
-        // Event start
-        if (sel_beat.slot[k].ev_start) begin
-          event_order_ok = event_order_ok && !in_event;
-          stream_ok = stream_ok && (sel_beat.slot[k].first_in_stream == !stream_open);
-          in_event = 1'b1;
-          have_region = 1'b0;
-          stream_open = 1'b1;
-        end
-        event_order_ok = event_order_ok && in_event && (sel_itag[k] == out_itag);
-
-        // Region
-        if (sel_beat.slot[k].has_region) begin
-          region_order_ok = region_order_ok && (!have_region ||
-              ({sel_beat.slot[k].ccol, sel_beat.slot[k].qrow} > {last_ccol, last_qrow}));
-          have_region = 1'b1;
-          last_ccol = sel_beat.slot[k].ccol;
-          last_qrow = sel_beat.slot[k].qrow;
-          if (watch_r && !watch_flag_r && (sel_itag[k] == watch_itag_r) &&
-              (sel_beat.slot[k].ccol == watch_ccol_r) && (sel_beat.slot[k].qrow == watch_qrow_r)) begin
-            once_ok = once_ok && (seen == '0);
-            seen = SEEN_W'(1);
-          end
-        end
-
-        // Event end
-        if (sel_beat.slot[k].ev_end) begin
-          if (watch_r && (sel_itag[k] == watch_itag_r)) begin
-            once_ok = once_ok && (watch_flag_r ? sel_beat.slot[k].ev_trunc : (seen != '0));
-          end
-          in_event = 1'b0;
-          out_itag = out_itag + itagl_t'(1);
-          if (sel_beat.slot[k].stream_end) begin
-            stream_open = 1'b0;
-            stream_closed = 1'b1;
-          end
-        end
-      end
+      ends = ends + ENDS_W'(leave && sel_beat.slot[k].valid && sel_beat.slot[k].ev_end);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_itag_r <= '0;
-      in_event_r <= 1'b0;
-      have_region_r <= 1'b0;
-      last_ccol_r <= '0;
-      last_qrow_r <= '0;
-      stream_open_r <= 1'b0;
-      seen_r <= '0;
     end else begin
-      out_itag_r <= out_itag;
-      in_event_r <= in_event;
-      have_region_r <= have_region;
-      last_ccol_r <= last_ccol;
-      last_qrow_r <= last_qrow;
-      stream_open_r <= stream_open;
-      seen_r <= seen;
+      out_itag_r <= out_itag_r + itagl_t'(ends);
     end
   end
 
-  // WATCHED ENTRY
-  logic watch_now;
+  // CHECKER
+  sby_event_order_check #(
+      .NUM_GROUPS(NUM_GROUPS),
+      .STALL_MAX (STALL_MAX)
+  ) u_check (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (1'b0),
+      .i_rw_head       ('0),
+      .i_rw_started    (1'b0),
+      .i_rw_stream_open(1'b0),
+      .i_valid         (sel_valid),
+      .i_beat          (sel_beat),
+      .i_itag          (sel_itag),
+      .i_ready         (i_ready),
+      .i_pick          (i_watch && i_write[i_watch_group]),
+      .i_pick_group    (i_watch_group),
+      .i_pick_ent      (i_wr_ent[i_watch_group]),
+      .i_alloc_ptr     (alloc_r),
+      .i_commit_ptr    (wr_itag_r),
+      .i_drained       (shown_r == buf_count_r)
+  );
 
-  assign watch_now = i_watch && !watch_r && i_write[i_watch_group];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      watch_r <= 1'b0;
-      watch_itag_r <= '0;
-      watch_flag_r <= 1'b0;
-      watch_ccol_r <= '0;
-      watch_qrow_r <= '0;
-    end else if (watch_now) begin
-      watch_r <= 1'b1;
-      watch_itag_r <= wr_itag_r[i_watch_group];
-      watch_flag_r <= i_wr_ent[i_watch_group].flag_only;
-      watch_ccol_r <= CCOL_W'(int'(i_watch_group) * CCOL_PER_GROUP + 1) +
-          CCOL_W'(i_wr_ent[i_watch_group].gcol);
-      watch_qrow_r <= i_wr_ent[i_watch_group].qrow;
-    end
-  end
-
-  // PROGRESS
-  // The event next to leave is complete once it is allocated, every group's
-  // committed pointer has passed it and every stored entry is in view.
-  logic [NUM_GROUPS-1:0] passed;
-  logic complete;
-  logic [STALL_W-1:0] stall_r;
-
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      passed[g] = (wr_itag_r[g] != out_itag_r) &&
-          (IN_FLIGHT_W'(wr_itag_r[g] - out_itag_r) <= IN_FLIGHT_W'(WINDOW));
-    end
-  end
-
-  assign complete = (alloc_r != out_itag_r) && (&passed) && (shown_r == buf_count_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !complete || !i_ready || sel_valid) begin
-      stall_r <= '0;
-    end else if (stall_r != '1) begin
-      stall_r <= stall_r + STALL_W'(1);
-    end
-  end
-
-  // PROPERTIES
+  // ASSUMPTIONS
   logic first_r = 1'b1;
   sby_cfg_t cfg_r;
 
@@ -368,36 +255,5 @@ module fv_event_select
     assume property (@(posedge i_clk) !i_close_empty[g] ||
         (!i_write[g] && !wr_open_r[g] && (wr_itag_r[g] != alloc_r)));
   end
-
-`ifdef FV_ONCE
-  a_once :
-  assert property (@(posedge i_clk) first_r || once_ok);
-`endif
-`ifdef FV_ORDER
-  a_region_order :
-  assert property (@(posedge i_clk) first_r || region_order_ok);
-  a_event_order :
-  assert property (@(posedge i_clk) first_r || event_order_ok);
-  a_stream :
-  assert property (@(posedge i_clk) first_r || stream_ok);
-`endif
-`ifdef FV_PROGRESS
-  a_progress :
-  assert property (@(posedge i_clk) first_r || (stall_r <= STALL_W'(STALL_MAX)));
-`endif
-
-  c_two_groups :
-  cover property (@(posedge i_clk) !first_r && leave && sel_beat.slot[0].has_region &&
-      sel_beat.slot[1].has_region && (sel_beat.slot[1].ccol > CCOL_W'(CCOL_PER_GROUP)) &&
-      (sel_beat.slot[0].ccol <= CCOL_W'(CCOL_PER_GROUP)));
-  c_two_events :
-  cover property (@(posedge i_clk) !first_r && leave && sel_beat.slot[2].ev_start &&
-      sel_beat.slot[2].has_region);
-  c_watch_seen :
-  cover property (@(posedge i_clk) !first_r && (seen_r != '0) &&
-      (out_itag_r == watch_itag_r + itagl_t'(1)) && (watch_itag_r != '0));
-  c_second_stream :
-  cover property (@(posedge i_clk) !first_r && leave && sel_beat.slot[0].first_in_stream &&
-      (out_itag_r != '0));
 
 endmodule
