@@ -182,116 +182,21 @@ module sby_cmd_decoder
   assert property (@(posedge i_clk) !i_rst_n |-> o_mat_clear);
 
   // PORT MODEL
-  // The command port rules written out once more, from the ports only, so
-  // that the properties of the formal check also run in simulation.
-  logic sva_data;
-  logic sva_header;
-  logic sva_locked_r;
-  logic [COUNT_W-1:0] sva_remain_r;
-  logic [7:0] sva_kind_r;
-  logic [ARG_W-1:0] sva_arg_r;
-  logic sva_header_expected;
-  logic sva_last_data;
-  logic sva_trig_r;
-  logic sva_rd_r;
-  logic sva_wr_r;
-  logic sva_clear_r;
-  logic sva_error_r;
-
-  assign sva_data = i_cmd[7:4] == SYM_DATA_HI;
-  assign sva_header = (i_cmd == SYM_IDLE) || (i_cmd == SYM_SYNC) || (i_cmd == SYM_TRIG) ||
-      (i_cmd == SYM_RD) || (i_cmd == SYM_WR) || (i_cmd == SYM_CLR);
-  assign sva_header_expected = sva_locked_r && (sva_remain_r == '0);
-  assign sva_last_data = sva_locked_r && (sva_remain_r == COUNT_W'(1)) && sva_data;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sva_locked_r <= 1'b0;
-      sva_remain_r <= '0;
-      sva_kind_r   <= SYM_IDLE;
-      sva_trig_r   <= 1'b0;
-      sva_rd_r     <= 1'b0;
-      sva_wr_r     <= 1'b0;
-      sva_clear_r  <= 1'b0;
-      sva_error_r  <= 1'b0;
-    end else begin
-      sva_trig_r  <= sva_last_data && (sva_kind_r == SYM_TRIG);
-      sva_rd_r    <= sva_last_data && (sva_kind_r == SYM_RD);
-      sva_wr_r    <= sva_last_data && (sva_kind_r == SYM_WR);
-      sva_clear_r <= sva_header_expected && (i_cmd == SYM_CLR);
-      sva_error_r <= 1'b0;
-      if (!sva_locked_r) begin
-        sva_locked_r <= i_cmd == SYM_SYNC;
-      end else if (sva_remain_r == '0) begin
-        if (i_cmd == SYM_TRIG || i_cmd == SYM_RD || i_cmd == SYM_WR) begin
-          sva_remain_r <= (i_cmd == SYM_WR) ? COUNT_W'(6) : COUNT_W'(2);
-          sva_kind_r   <= i_cmd;
-        end else if (!sva_header) begin
-          sva_locked_r <= 1'b0;
-          sva_error_r  <= 1'b1;
-        end
-      end else if (sva_data) begin
-        sva_remain_r <= sva_remain_r - COUNT_W'(1);
-      end else begin
-        sva_remain_r <= '0;
-        sva_locked_r <= i_cmd == SYM_SYNC;
-        sva_error_r  <= 1'b1;
-      end
-    end
-    if (sva_data) begin
-      sva_arg_r <= {sva_arg_r[ARG_W-NIBBLE_W-1:0], i_cmd[NIBBLE_W-1:0]};
-    end
-  end
-
-  // FORMAL CHECK PROPERTIES
-  a_trig_exactly :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig_valid == ($past(
-      i_cmd, 3
-  ) == SYM_TRIG && $past(
-      sva_header_expected, 3
-  ) && $past(
-      i_cmd[7:4], 2
-  ) == SYM_DATA_HI && $past(
-      i_cmd[7:4]
-  ) == SYM_DATA_HI && $past(
-      i_rst_n, 3
-  ) && $past(
-      i_rst_n, 2
-  ) && $past(
-      i_rst_n
-  )));
-  a_trig_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig_valid |-> o_trig_tag == {$past(
-      i_cmd[NIBBLE_W-1:0], 2
-  ), $past(
-      i_cmd[NIBBLE_W-1:0]
-  )});
-  a_trig_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig_valid |-> $past(
-      o_locked
-  ) && $past(
-      o_locked, 2
-  ) && $past(
-      o_locked, 3
-  ));
-  a_invalid_unlocks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !sva_data && !sva_header && o_locked |=> !o_locked && o_cmd_error);
-  a_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_locked == sva_locked_r);
-  a_strobes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_trig_valid == sva_trig_r && o_reg_rd == sva_rd_r && o_reg_wr == sva_wr_r &&
-        o_clear == sva_clear_r && o_cmd_error == sva_error_r);
-  a_read_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_reg_rd |-> o_reg_addr == sva_arg_r[REG_ADDR_W-1:0]);
-  a_write_fields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_reg_wr |-> o_reg_addr == sva_arg_r[REG_DATA_W+:REG_ADDR_W] &&
-        o_reg_wdata == sva_arg_r[REG_DATA_W-1:0]);
-  a_mat_clear :
-  assert property (@(posedge i_clk) o_mat_clear == (!i_rst_n || sva_clear_r));
+  sby_cmd_decoder_check u_port_check (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd       (i_cmd),
+      .i_trig_valid(o_trig_valid),
+      .i_trig_tag  (o_trig_tag),
+      .i_reg_wr    (o_reg_wr),
+      .i_reg_rd    (o_reg_rd),
+      .i_reg_addr  (o_reg_addr),
+      .i_reg_wdata (o_reg_wdata),
+      .i_clear     (o_clear),
+      .i_mat_clear (o_mat_clear),
+      .i_locked    (o_locked),
+      .i_cmd_error (o_cmd_error)
+  );
 `endif
 
 endmodule
