@@ -106,6 +106,8 @@ module sby_eoc_buffer
   itagl_t commit_nxt;
   logic overflow_r;
   logic overflow_nxt;
+  logic [EOC_FREE_W-1:0] free_slots_r;
+  logic [EOC_FREE_W-1:0] free_slots_nxt;
 
   // HELPERS
   function automatic logic [PREFETCH_CNT_W-1:0] row_entries(
@@ -415,6 +417,48 @@ module sby_eoc_buffer
 
   assign overflow_nxt = drop;
 
+  // FREE SLOTS
+  // The free count is registered from the next state, so the output leaves a
+  // flop. The used rows move by -2 to +2 in a cycle, and the saturated free
+  // rows of each step are prepared from the current registers. The late
+  // terms (pop, port choice and writes) then only pick one of the five.
+  localparam int unsigned STEPS = 5;
+  localparam int unsigned STEP_W = 3;
+  localparam int unsigned STEP_ZERO = 2;  // index of an unchanged row count
+
+  logic row_open;
+  logic row_open_nxt;
+  logic [STEP_W-1:0] rows_in;
+  logic [STEP_W-1:0] rows_out;
+  logic [STEP_W-1:0] step;
+  logic [STEPS-1:0][USED_W-1:0] free_rows_step;
+
+  assign row_open = (combine_count_r != '0) || held_r;
+  assign row_open_nxt = (combine_count_nxt != '0) || held_nxt;
+
+  // Bypass needs an empty SRAM and a read a full one, so at most one is set
+  assign rows_in = STEP_W'(push) + STEP_W'(row_open_nxt);
+  assign rows_out = STEP_W'(rd_sel) + STEP_W'(bypass) + STEP_W'(row_open);
+  assign step = STEP_W'(STEP_ZERO) + rows_in - rows_out;
+
+  always_comb begin
+    for (int d = 0; d < STEPS; d++) begin
+      if (rows_used >= USED_W'(REGION_ROWS + STEP_ZERO - d)) begin
+        free_rows_step[d] = '0;
+      end else begin
+        free_rows_step[d] = USED_W'(REGION_ROWS + STEP_ZERO - d) - rows_used;
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_clear) begin
+      free_slots_nxt = EOC_FREE_W'({USED_W'(REGION_ROWS), 1'b0});
+    end else begin
+      free_slots_nxt = EOC_FREE_W'({free_rows_step[step], combine_count_nxt == COMBINE_CNT_W'(1)});
+    end
+  end
+
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -435,6 +479,7 @@ module sby_eoc_buffer
       prefetch_count_r <= '0;
       commit_r <= '0;
       overflow_r <= 1'b0;
+      free_slots_r <= EOC_FREE_W'({USED_W'(REGION_ROWS), 1'b0});
     end else begin
       combine_count_r <= combine_count_nxt;
       held_r <= held_nxt;
@@ -453,6 +498,7 @@ module sby_eoc_buffer
       prefetch_count_r <= prefetch_count_nxt;
       commit_r <= commit_nxt;
       overflow_r <= overflow_nxt;
+      free_slots_r <= free_slots_nxt;
     end
   end
 
@@ -465,11 +511,7 @@ module sby_eoc_buffer
   end
 
   // OUTPUTS
-  logic [USED_W-1:0] free_rows;
-
-  assign free_rows = (rows_used >= USED_W'(REGION_ROWS)) ? '0 : USED_W'(REGION_ROWS) - rows_used;
-  assign o_free_slots = EOC_FREE_W'({free_rows, 1'b0}) +
-      EOC_FREE_W'(combine_count_r == COMBINE_CNT_W'(1));
+  assign o_free_slots = free_slots_r;
 
   // A reduced prefetch of one row shows only its two entries
   always_comb begin
@@ -622,10 +664,26 @@ module sby_eoc_buffer
         (sram_count_nxt == sram_count_r) && (rd_pending_nxt == rd_pending_r) &&
         (rd_row_valid_nxt == rd_row_valid_r) && (rd_row_nxt == rd_row_r) &&
         (prefetch_ent_nxt == prefetch_ent_r) && (prefetch_count_nxt == prefetch_count_r) &&
-        (commit_nxt == commit_r) && (overflow_nxt == overflow_r) && !sram_cs;
+        (commit_nxt == commit_r) && (overflow_nxt == overflow_r) &&
+        (free_slots_nxt == free_slots_r) && !sram_cs;
   endproperty
   a_clock_request :
   assert property (p_clock_request);
+
+  // Reference count over the current registers, as the output was before it
+  // was registered
+  logic [USED_W-1:0] sva_free_rows;
+
+  assign sva_free_rows = (rows_used >= USED_W'(REGION_ROWS)) ? '0 :
+      USED_W'(REGION_ROWS) - rows_used;
+
+  property p_free_slots;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_free_slots == EOC_FREE_W'({sva_free_rows, 1'b0}) +
+        EOC_FREE_W'(combine_count_r == COMBINE_CNT_W'(1));
+  endproperty
+  a_free_slots :
+  assert property (p_free_slots);
 
   // PORT MODEL
   // Regions and entries owed to the builder, kept from the ports alone, so

@@ -10,14 +10,14 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
     207,  // SEQ 5
     207,  // SEQ 6
     207,  // SEQ 7
-    1407,  // EOC 0
-    1407,  // EOC 1
-    1407,  // EOC 2
-    1407,  // EOC 3
-    1407,  // EOC 4
-    1407,  // EOC 5
-    1407,  // EOC 6
-    1407,  // EOC 7
+    1417,  // EOC 0
+    1417,  // EOC 1
+    1417,  // EOC 2
+    1417,  // EOC 3
+    1417,  // EOC 4
+    1417,  // EOC 5
+    1417,  // EOC 6
+    1417,  // EOC 7
     7809,  // BUILDER
     3520,  // ENCODE
     4033,  // ASSEMBLER
@@ -34,4 +34,4 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 36;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 31357;
+localparam int unsigned SBY_TOTAL_FLOPS = 31437;
