@@ -530,9 +530,11 @@ module sby_eoc_buffer
   assign o_overflow = overflow_r;
 
   // Every flop above changes only on a write, a pop, a clear, a held row, a
-  // queue pop, a read in flight or a falling overflow strobe.
-  assign o_clk_req = i_wr_valid || i_clear || (i_pop != '0) || held_r || queue_pop || rd_sel ||
-      rd_pending_r || rd_row_valid_r || overflow_r;
+  // queue pop, a read in flight or a falling overflow strobe. A pop needs a
+  // shown entry, so the prefetch count stands in for i_pop and no input
+  // feeds through to the clock request.
+  assign o_clk_req = i_wr_valid || i_clear || (prefetch_count_r != '0) || held_r || queue_pop ||
+      rd_sel || rd_pending_r || rd_row_valid_r || overflow_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -669,6 +671,12 @@ module sby_eoc_buffer
   endproperty
   a_clock_request :
   assert property (p_clock_request);
+
+  property p_pop_clocked;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_pop != '0) |-> o_clk_req;
+  endproperty
+  a_pop_clocked :
+  assert property (p_pop_clocked);
 
   // Reference count over the current registers, as the output was before it
   // was registered

@@ -830,9 +830,13 @@ module tb_eoc_buffer;
     plan_segment(5, 1'b0, 1'b0, 0);
     wait_plan_done();
     run(10);
+
+    // A shown entry may be popped in any cycle, so it keeps the clock on
     gated_before = gated_cycles;
     run(100);
-    if (gated_cycles != gated_before) fail("clock requested while idle with entries held");
+    if (gated_cycles - gated_before != 100) begin
+      fail($sformatf("%0d enabled cycles in 100 with entries shown", gated_cycles - gated_before));
+    end
 
     // rows in the SRAM arrive while the builder takes nothing
     plan_segment(9, 1'b0, 1'b0, 0);
@@ -843,7 +847,12 @@ module tb_eoc_buffer;
     pop_mode = POP_NONE;
     run(20);
     drain();
-    $display("idle clock: no enabled cycle in 100 idle cycles with entries held");
+
+    run(10);
+    gated_before = gated_cycles;
+    run(100);
+    if (gated_cycles != gated_before) fail("clock requested while idle and empty");
+    $display("idle clock: every cycle enabled while entries are shown, none once empty");
   endtask
 
   // WATCHDOG
