@@ -530,11 +530,12 @@ module sby_eoc_buffer
   assign o_overflow = overflow_r;
 
   // Every flop above changes only on a write, a pop, a clear, a held row, a
-  // queue pop, a read in flight or a falling overflow strobe. A pop needs a
-  // shown entry, so the prefetch count stands in for i_pop and no input
-  // feeds through to the clock request.
-  assign o_clk_req = i_wr_valid || i_clear || (prefetch_count_r != '0) || held_r || queue_pop ||
-      rd_sel || rd_pending_r || rd_row_valid_r || overflow_r;
+  // queue pop, a read in flight or a falling overflow strobe. The pop, the
+  // queue pop and the read all depend on i_pop, so they are covered by the
+  // counts they need (a shown entry, a queued row, a stored row). This keeps
+  // the pop input off the clock request.
+  assign o_clk_req = i_wr_valid || i_clear || (prefetch_count_r != '0) || held_r ||
+      (queue_count_r != '0) || !sram_empty || rd_pending_r || rd_row_valid_r || overflow_r;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
