@@ -253,38 +253,59 @@ module sby_eoc_buffer
   end
 
   // PORT ARBITER
+  // The pop arrives late in the cycle, so the port choice is made for every
+  // legal pop count from registered values and the decoded pop selects one.
+  localparam int unsigned POP_CHOICES = EOC_VIEW + 1;
+
   logic [PREFETCH_CNT_W-1:0] prefetch_rem;
-  logic [PREFETCH_CNT_W+1:0] rd_credit_need;
   logic sram_empty;
   logic rd_pipe_empty;
   logic queue_full;
   row_t queue_head_row;
+  logic [PREFETCH_CNT_W-1:0] head_entries;
+  logic bypass_ready;  // bypass apart from prefetch room
+  logic [POP_CHOICES-1:0] pop_is;
+  logic [POP_CHOICES-1:0][PREFETCH_CNT_W-1:0] choice_rem;
+  logic [POP_CHOICES-1:0] choice_bypass;
+  logic [POP_CHOICES-1:0] choice_rd_want;
+  logic [POP_CHOICES-1:0] choice_wr_sel;
+  logic [POP_CHOICES-1:0] choice_rd_sel;
   logic bypass;
-  logic rd_want;
   logic wr_sel;
   logic rd_sel;
   logic queue_pop;
 
   assign prefetch_rem = prefetch_count_r - PREFETCH_CNT_W'(i_pop);
-  assign rd_credit_need = (PREFETCH_CNT_W + 2)'(prefetch_rem) +
-      (PREFETCH_CNT_W + 2)'({rd_pending_r, 1'b0}) + (PREFETCH_CNT_W + 2)'({rd_row_valid_r, 1'b0}) +
-      (PREFETCH_CNT_W + 2)'(2);
   assign sram_empty = sram_count_r == '0;
   assign rd_pipe_empty = !rd_pending_r && !rd_row_valid_r;
   assign queue_full = queue_count_r == QUEUE_CNT_W'(QUEUE_DEPTH);
   assign queue_head_row = queue_row_r[queue_head_r];
+  assign head_entries = row_entries(queue_head_row.slot[1].hitmap, queue_head_row.trunc);
 
   // A row goes straight to the prefetch while nothing is stored ahead of it.
   // With the SRAM empty and the prefetch full it waits in the queue until the
   // queue is full, which saves a write and a read.
-  assign bypass = !i_clear && (queue_count_r != '0) && sram_empty && rd_pipe_empty &&
-      ((PREFETCH_CNT_W + 1)'(prefetch_rem) + (PREFETCH_CNT_W + 1)'(row_entries(
-      queue_head_row.slot[1].hitmap, queue_head_row.trunc
-  )) <= (PREFETCH_CNT_W + 1)'(PREFETCH_ENTRIES));
-  assign rd_want = !sram_empty && (rd_credit_need <= (PREFETCH_CNT_W + 2)'(PREFETCH_ENTRIES));
-  assign wr_sel = !i_clear && (queue_count_r != '0) && !bypass &&
-      (queue_full || (!rd_want && !sram_empty));
-  assign rd_sel = !i_clear && rd_want && !wr_sel;
+  assign bypass_ready = !i_clear && (queue_count_r != '0) && sram_empty && rd_pipe_empty;
+
+  always_comb begin
+    for (int p = 0; p < POP_CHOICES; p++) begin
+      pop_is[p] = i_pop == POP_W'(p);
+      choice_rem[p] = prefetch_count_r - PREFETCH_CNT_W'(p);
+      choice_bypass[p] = bypass_ready && ((PREFETCH_CNT_W + 1)'(choice_rem[p]) +
+          (PREFETCH_CNT_W + 1)'(head_entries) <= (PREFETCH_CNT_W + 1)'(PREFETCH_ENTRIES));
+      choice_rd_want[p] = !sram_empty && ((PREFETCH_CNT_W + 2)'(choice_rem[p]) +
+          (PREFETCH_CNT_W + 2)'({rd_pending_r, 1'b0}) +
+          (PREFETCH_CNT_W + 2)'({rd_row_valid_r, 1'b0}) + (PREFETCH_CNT_W + 2)'(2) <=
+          (PREFETCH_CNT_W + 2)'(PREFETCH_ENTRIES));
+      choice_wr_sel[p] = !i_clear && (queue_count_r != '0) && !choice_bypass[p] &&
+          (queue_full || (!choice_rd_want[p] && !sram_empty));
+      choice_rd_sel[p] = !i_clear && choice_rd_want[p] && !choice_wr_sel[p];
+    end
+  end
+
+  assign bypass = |(pop_is & choice_bypass);
+  assign wr_sel = |(pop_is & choice_wr_sel);
+  assign rd_sel = |(pop_is & choice_rd_sel);
   assign queue_pop = bypass || wr_sel;
 
   // WRITE QUEUE
@@ -367,10 +388,30 @@ module sby_eoc_buffer
 
   // Entries stay packed from slot 0, so the view is the first four slots and
   // a half row never leaves a hole. The pop shift is built from steps of one,
-  // two and four entries to save muxes.
+  // two and four entries to save muxes. The places of the appended entries
+  // are prepared for every pop count, as the port choice is.
   sby_entry_t [PREFETCH_ENTRIES-1:0] shift_one;
   sby_entry_t [PREFETCH_ENTRIES-1:0] shift_two;
   sby_entry_t [PREFETCH_ENTRIES-1:0] shift_four;
+  logic [POP_CHOICES-1:0][PREFETCH_ENTRIES-1:0] choice_first_at;
+  logic [POP_CHOICES-1:0][PREFETCH_ENTRIES-1:0] choice_second_at;
+  logic [PREFETCH_ENTRIES-1:0] first_at;
+  logic [PREFETCH_ENTRIES-1:0] second_at;
+
+  always_comb begin
+    first_at  = '0;
+    second_at = '0;
+    for (int p = 0; p < POP_CHOICES; p++) begin
+      for (int k = 0; k < PREFETCH_ENTRIES; k++) begin
+        choice_first_at[p][k] = !i_clear && (rd_row_valid_r || choice_bypass[p]) &&
+            k == int'(choice_rem[p]);
+        choice_second_at[p][k] = !i_clear && (rd_row_valid_r || choice_bypass[p]) &&
+            append_count == 3'd2 && k == int'(choice_rem[p]) + 1;
+      end
+      first_at |= choice_first_at[p] & {PREFETCH_ENTRIES{pop_is[p]}};
+      second_at |= choice_second_at[p] & {PREFETCH_ENTRIES{pop_is[p]}};
+    end
+  end
 
   always_comb begin
     shift_one = prefetch_ent_r;
@@ -388,10 +429,10 @@ module sby_eoc_buffer
 
     for (int k = 0; k < PREFETCH_ENTRIES; k++) begin
       prefetch_ent_nxt[k] = shift_four[k];
-      if (append && k == int'(prefetch_rem)) begin
+      if (first_at[k]) begin
         prefetch_ent_nxt[k] = append_first;
       end
-      if (append && append_count == 3'd2 && k == int'(prefetch_rem) + 1) begin
+      if (second_at[k]) begin
         prefetch_ent_nxt[k] = append_second;
       end
     end
@@ -420,8 +461,8 @@ module sby_eoc_buffer
   // FREE SLOTS
   // The free count is registered from the next state, so the output leaves a
   // flop. The used rows move by -2 to +2 in a cycle, and the saturated free
-  // rows of each step are prepared from the current registers. The late
-  // terms (pop, port choice and writes) then only pick one of the five.
+  // rows of each step are prepared from the current registers. The writes
+  // and the port choice of each pop count then pick one, and the pop last.
   localparam int unsigned STEPS = 5;
   localparam int unsigned STEP_W = 3;
   localparam int unsigned STEP_ZERO = 2;  // index of an unchanged row count
@@ -429,17 +470,14 @@ module sby_eoc_buffer
   logic row_open;
   logic row_open_nxt;
   logic [STEP_W-1:0] rows_in;
-  logic [STEP_W-1:0] rows_out;
-  logic [STEP_W-1:0] step;
+  logic [POP_CHOICES-1:0][STEP_W-1:0] choice_step;
   logic [STEPS-1:0][USED_W-1:0] free_rows_step;
+  logic [USED_W-1:0] free_rows_nxt;
 
   assign row_open = (combine_count_r != '0) || held_r;
   assign row_open_nxt = (combine_count_nxt != '0) || held_nxt;
 
-  // Bypass needs an empty SRAM and a read a full one, so at most one is set
   assign rows_in = STEP_W'(push) + STEP_W'(row_open_nxt);
-  assign rows_out = STEP_W'(rd_sel) + STEP_W'(bypass) + STEP_W'(row_open);
-  assign step = STEP_W'(STEP_ZERO) + rows_in - rows_out;
 
   always_comb begin
     for (int d = 0; d < STEPS; d++) begin
@@ -449,13 +487,21 @@ module sby_eoc_buffer
         free_rows_step[d] = USED_W'(REGION_ROWS + STEP_ZERO - d) - rows_used;
       end
     end
+
+    // Bypass needs an empty SRAM and a read a full one, so at most one is set
+    free_rows_nxt = '0;
+    for (int p = 0; p < POP_CHOICES; p++) begin
+      choice_step[p] = STEP_W'(STEP_ZERO) + rows_in - STEP_W'(choice_rd_sel[p]) -
+          STEP_W'(choice_bypass[p]) - STEP_W'(row_open);
+      free_rows_nxt |= free_rows_step[choice_step[p]] & {USED_W{pop_is[p]}};
+    end
   end
 
   always_comb begin
     if (i_clear) begin
       free_slots_nxt = EOC_FREE_W'({USED_W'(REGION_ROWS), 1'b0});
     end else begin
-      free_slots_nxt = EOC_FREE_W'({free_rows_step[step], combine_count_nxt == COMBINE_CNT_W'(1)});
+      free_slots_nxt = EOC_FREE_W'({free_rows_nxt, combine_count_nxt == COMBINE_CNT_W'(1)});
     end
   end
 
