@@ -67,12 +67,10 @@ set port_budgets {
     o_clk_req 10.5
   }
   sby_col_seq {
-    i_free_slots 7.5
     o_clk_req 10.5
   }
   sby_eoc_buffer {
     i_pop 5.0
-    o_free_slots 4.0
     o_ent_valid 3.0
     o_empty 3.0
     o_clk_req 10.5
