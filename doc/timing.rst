@@ -107,14 +107,6 @@ lists 53 connections, grouped below by budget.
      - ``event_builder.i_eoc_empty``
      - 3.0
      - 8.5
-   * - ``eoc_buffer.o_free_slots``
-     - ``col_seq.i_free_slots``
-     - 4.0
-     - 7.5
-   * - ``col_seq.o_timeouts``, ``o_errors``
-     - ``regs.i_col_timeouts``, ``i_col_errors``
-     - 7.0
-     - 4.5
    * - ``cmd_decoder.o_reg_addr``, ``o_locked``
      - ``regs.i_addr``, ``i_cmd_locked``
      - 3.0
@@ -174,8 +166,12 @@ manager's layout) counts against its outputs and for its inputs. The event input
 register file are registered before they are counted, so only the clock
 request of ``sby_regs`` sees them within the cycle. Without that register the
 counter adders needed 5.3 to 5.5 ns on these inputs, while the SEU count takes
-6.2 ns in the trigger manager and the column counts pass through the column
-sequencer from the column buses, so neither pair fitted in 11.5 ns.
+6.2 ns in the trigger manager, so the pair did not fit in 11.5 ns. The column
+sequencer's timeout and error counts and the EoC buffer's free-slot count
+leave from flops, so their connections keep the plain budgets. Both had
+passed unit timing through logic, but in the EoC buffer's layout the free
+count missed its 4.0 ns output budget by 1.57 ns (clock latency and a long
+output wire), and the column counts had only 0.07 ns to spare before layout.
 
 Units with a path from an input straight to an output (the skid-buffer
 ready chain, the pop from the EoC buffers through the event builder, every
