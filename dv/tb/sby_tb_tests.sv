@@ -2323,6 +2323,7 @@ module sby_tb_tests (
   endtask
 
   `include "sby_tb_tests_targets.svh"
+  `include "sby_tb_tests_collide.svh"
 
   // MAIN
   initial begin
@@ -2380,6 +2381,7 @@ module sby_tb_tests (
       default: begin
         bit found;
         run_target_test(test_name, found);
+        if (!found) run_collide_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase
