@@ -199,6 +199,40 @@ Corner cases
      - ``top_reset_mid_traffic``, every top test
      - ``sync_first_after_reset``, ``command_second_after_reset``,
        ``block_first_after_reset``
+   * - Write and read of one register back to back, in both orders and
+       with two writes between, for every configuration register, a
+       counter and two read-only registers
+     - ``top_write_read_back_to_back``
+     - ``register_access_cg.read``, ``register_access_cg.written``
+   * - Clear 0 to 3 cycles after a trigger (the strobe and the clear in one
+       cycle) or before one, clear during a readout, and reads and writes
+       right before and after a clear, idle and with a backlog
+     - ``top_clear_meets``
+     - ``strobe_with_clear``, ``clears_cg``
+   * - Upset of a FORMAT copy from two cycles before to two cycles after the
+       cycle of a write, and around the cycle in which a read samples FORMAT
+     - ``top_upset_meets_write`` (known failure)
+     - ``counters_cg.counted`` (SEU_CORRECTED)
+   * - SEU_CORRECTED write one edge before, on and one edge after the edge
+       that counts an upset, measured first with reads
+     - ``top_seu_counter_race``
+     - ``counters_cg.counted`` (SEU_CORRECTED)
+   * - Read-back blocks waiting across a change from 4 to 1, 1 to 4 and 2 to
+       4 lanes
+     - ``top_readback_lane_change``
+     - ``lane_blocks_cg.lane_x_kind``, ``format_changes_cg.lanes_change``
+   * - FORMAT and LANES changed and changed back before one admission, one
+       change while the builder is held, and a FORMAT write swept across the
+       admission of a stream on an idle chip
+     - ``top_format_snapshot``
+     - ``format_changes_cg``
+   * - Sync cutting a trigger, a read and a write, each followed at once by
+       a command that must act
+     - ``top_sync_cuts``
+     - ``command_errors_cg.kind``
+   * - Status answer and region beat of one column in one cycle
+     - ``top_answer_meets_beat``
+     - ``answer_and_beat_in_group``
 
 Full buffers and a full trigger table
 -------------------------------------
