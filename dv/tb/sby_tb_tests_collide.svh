@@ -274,6 +274,68 @@
              strobe_clear_cycles);
   endtask
 
+  // CLEAR WITH 64 TRIGGERS IN FLIGHT
+  // The serializers hold an event far larger than the back end, so no ITAG
+  // retires. Every event still leaves through the builder after a clear, so
+  // the clear frees no ITAG and triggers right after it are refused.
+  task automatic test_clear_table_full();
+    sby_tb_hit_set big;
+    int first_outcome;
+    int first_index;
+    int after_index;
+    int refused_tags[] = '{'hE0, 'hE1};
+
+    ser_hold = 1;
+    wait_cycles(8);
+    big = sb.gen.random_hits(1e-2);
+    if (model_bits(RESET_FORMAT, 0, big) < 10_000) tb_fail("the first event is too small");
+    first_index   = sb.accepted.size();
+    first_outcome = sb.trigger_outcome.size();
+    sb.gen.push_directed(big);
+    for (int i = 1; i < TRIGGERS_IN_FLIGHT; i++) sb.gen.push_directed(sb.gen.random_hits(1e-4));
+    for (int i = 0; i < TRIGGERS_IN_FLIGHT; i++) send_trigger(i);
+    wait_cmds();
+    wait_cycles(300);
+
+    cmd_clear();
+    send_trigger(refused_tags[0]);
+    cmd_idle(2);
+    send_trigger(refused_tags[1]);
+    wait_cmds();
+    wait_cycles(200);
+    if (sb.trigger_outcome.size() != first_outcome + TRIGGERS_IN_FLIGHT + 2)
+      tb_fail("not every trigger was decoded");
+    for (int i = 0; i < TRIGGERS_IN_FLIGHT; i++)
+      if (sb.trigger_outcome[first_outcome+i] != 1)
+        tb_fail($sformatf("trigger %0d of 64 refused", i));
+    foreach (refused_tags[i])
+      if (sb.trigger_outcome[first_outcome+TRIGGERS_IN_FLIGHT+i] != 0)
+        tb_fail($sformatf(
+                "trigger 0x%02h right after a clear accepted with 64 in flight", refused_tags[i]));
+
+    ser_hold = 0;
+    drain();
+    after_index = sb.accepted.size();
+    sb.gen.push_directed(region_set(22, 80, 3));
+    send_trigger('hE2);
+    wait_cmds();
+    drain();
+    reg_expect(ADDR_TRIG_REFUSED, 2, "TRIG_REFUSED");
+    finish_checks(0);
+    reg_expect(ADDR_COL_ERRORS, 0, "COL_ERRORS");
+
+    if (!sb.event_truncated[first_index] || !is_prefix(first_index))
+      tb_fail("the event being sent at the clear is not a prefix with the marker");
+    for (int e = first_index + 1; e < first_index + TRIGGERS_IN_FLIGHT; e++)
+      if (!sb.event_truncated[e] || sb.event_regions[e] != 0)
+        tb_fail($sformatf("event %0d in flight at the clear is not its tag and the marker", e));
+    if (sb.event_truncated[after_index] ||
+        sb.event_regions[after_index] != sb.accepted[after_index].regions.size())
+      tb_fail("the trigger after the release was not read out whole");
+    $display("clear with 64 in flight: first event kept %0d regions, two triggers refused",
+             sb.event_regions[first_index]);
+  endtask
+
   // UPSET MEETING A WRITE OF THE SAME REGISTER
   // One FORMAT copy is upset for one cycle, from two cycles before the cycle
   // whose edge applies a write to two cycles after it. Offset 0 is the upset
@@ -747,6 +809,84 @@
       if (sb.event_truncated[e]) tb_fail($sformatf("event %0d truncated", e));
   endtask
 
+  // ONE BUS ERROR ON AN IDLE GROUP
+  // With clock gating on and nothing in flight, one column answers or sends
+  // a beat for an ITAGL that is not yet allocated. The answer is forced onto
+  // the column ports for one cycle, because the matrix model answers only
+  // requests. Each dropped answer or beat counts once.
+  logic [MATRIX_CCOLS-1:0] idle_valid;
+  logic [MATRIX_CCOLS-1:0][6:0] idle_itag;
+  logic [MATRIX_CCOLS-1:0][7:0] idle_qrow;
+  logic [MATRIX_CCOLS-1:0][15:0] idle_hitmap;
+
+  task automatic idle_bus_error(int column, bit beat);
+    idle_valid = '0;
+    idle_valid[column] = 1'b1;
+    idle_itag = '0;
+    idle_itag[column] = 7'((sb.next_itagl + 9) % NUM_ITAGL);
+    idle_qrow = '0;
+    idle_qrow[column] = 8'd5;
+    idle_hitmap = '0;
+    idle_hitmap[column] = 16'h0001;
+    @(negedge i_clk);
+    #1;
+    if (beat) begin
+      force tb_top.col_beat_valid = idle_valid;
+      force tb_top.col_beat_itag = idle_itag;
+      force tb_top.col_beat_qrow = idle_qrow;
+      force tb_top.col_beat_hitmap = idle_hitmap;
+      force tb_top.col_beat_last = idle_valid;
+    end else begin
+      force tb_top.col_stat_valid = idle_valid;
+      force tb_top.col_stat_hits = idle_valid;
+      force tb_top.col_stat_itag = idle_itag;
+    end
+    @(negedge i_clk);
+    #1;
+    if (beat) begin
+      release tb_top.col_beat_valid;
+      release tb_top.col_beat_itag;
+      release tb_top.col_beat_qrow;
+      release tb_top.col_beat_hitmap;
+      release tb_top.col_beat_last;
+    end else begin
+      release tb_top.col_stat_valid;
+      release tb_top.col_stat_hits;
+      release tb_top.col_stat_itag;
+    end
+  endtask
+
+  task automatic test_col_error_idle();
+    int columns[] = '{14, 31, 2, 45};
+    bit beats  [] = '{1, 0, 0, 1};
+    int count;
+
+    reg_expect(ADDR_POWER, 1, "POWER with clock gating on after reset");
+    sb.gen.occupancy = 1e-4;
+    send_triggers(6, 3, 20);
+    drain();
+    reg_expect(ADDR_IN_FLIGHT, 0, "IN_FLIGHT before the bus errors");
+
+    foreach (columns[i]) begin
+      wait_cycles(100);
+      idle_bus_error(columns[i], beats[i]);
+      wait_cycles(50);
+      reg_read(ADDR_COL_ERRORS, count);
+      if (count != i + 1)
+        tb_fail($sformatf(
+                "COL_ERRORS reads %0d after %0d single %s on idle groups, expected %0d",
+                count,
+                i + 1,
+                beats[i] ? "beat" : "status answer",
+                i + 1
+                ));
+      wait_cycles(200);
+      reg_expect(ADDR_COL_ERRORS, i + 1, "COL_ERRORS 200 cycles later");
+    end
+    reg_expect(ADDR_COL_TIMEOUTS, 0, "COL_TIMEOUTS");
+    finish_checks(0);
+  endtask
+
   task automatic run_collide_test(string name, output bit found);
     found = 1;
     case (name)
@@ -758,6 +898,8 @@
       "sync_cuts": test_sync_cuts();
       "answer_meets_beat": test_answer_meets_beat();
       "seu_counter_race": test_seu_counter_race();
+      "clear_table_full": test_clear_table_full();
+      "col_error_idle": test_col_error_idle();
       default: found = 0;
     endcase
   endtask
