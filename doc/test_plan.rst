@@ -233,6 +233,14 @@ Corner cases
    * - Status answer and region beat of one column in one cycle
      - ``top_answer_meets_beat``
      - ``answer_and_beat_in_group``
+   * - Clear with 64 triggers in flight behind held serializers, and two
+       triggers right after it
+     - ``top_clear_table_full``
+     - ``clears_cg``, ``triggers_cg.decision``
+   * - One status answer or beat for an ITAGL not yet allocated, on an idle
+       group with clock gating on, in four groups
+     - ``top_col_error_idle``
+     - ``column_answers_cg.kind``, ``column_beats_cg.kind``
 
 Full buffers and a full trigger table
 -------------------------------------
