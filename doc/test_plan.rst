@@ -201,7 +201,8 @@ Corner cases
        ``block_first_after_reset``
    * - Write and read of one register back to back, in both orders and
        with two writes between, for every configuration register, a
-       counter and two read-only registers
+       counter and two read-only registers, and writes that land while the
+       read-back blocks of the same registers wait
      - ``top_write_read_back_to_back``
      - ``register_access_cg.read``, ``register_access_cg.written``
    * - Clear 0 to 3 cycles after a trigger (the strobe and the clear in one

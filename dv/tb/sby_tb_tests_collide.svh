@@ -129,6 +129,28 @@
     expect_read_value(first_id + 2, 0, "IN_FLIGHT read just after a write to it");
     expect_read_value(first_id + 3, 'h5B01, "CHIP_ID_CODE read just after a write to it");
 
+    // Writes that land while the read-back blocks of the same registers wait.
+    // The first reads fill the framers of the held lanes, so the last two
+    // blocks wait in the read-back queue.
+    send_triggers(3, 3, 30);
+    drain();
+    ser_hold = 1;
+    wait_cycles(8);
+    for (int i = 0; i < 2 * reasm.active_lanes; i++) cmd_read(ADDR_CHIP_ID_CODE);
+    wait_cmds();
+    first_id = sb.next_read_id;
+    cmd_read(ADDR_COL_TIMEOUT);
+    cmd_write(ADDR_COL_TIMEOUT, 90);
+    cmd_read(ADDR_TRIG_ACCEPTED);
+    cmd_write(ADDR_TRIG_ACCEPTED, 0);
+    wait_cmds();
+    wait_cycles(100);
+    ser_hold = 0;
+    expect_read_value(first_id, 77, "COL_TIMEOUT read-back held across a write");
+    expect_read_value(first_id + 1, sb.accepted.size() - accepted,
+                      "TRIG_ACCEPTED read-back held across a write");
+    reg_expect(ADDR_COL_TIMEOUT, 90, "COL_TIMEOUT after the held read-back");
+
     foreach (addrs[i]) reg_write(addrs[i], reset_values[i]);
     send_triggers(4, 3, 30);
     finish_checks();
