@@ -212,7 +212,7 @@ Corner cases
      - ``strobe_with_clear``, ``clears_cg``
    * - Upset of a FORMAT copy from two cycles before to two cycles after the
        cycle of a write, and around the cycle in which a read samples FORMAT
-     - ``top_upset_meets_write`` (known failure)
+     - ``top_upset_meets_write``
      - ``counters_cg.counted`` (SEU_CORRECTED)
    * - SEU_CORRECTED write one edge before, on and one edge after the edge
        that counts an upset, measured first with reads
