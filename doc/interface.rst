@@ -214,6 +214,8 @@ that cycle. A trigger that arrives with
 it produces no event. A retirement in the same cycle does not rescue it. Every
 accepted trigger produces exactly one event, in trigger order. ``TRIG_ACCEPTED``
 counts accepted triggers and ``IN_FLIGHT`` gives the number in flight.
+``IN_FLIGHT`` follows a strobe or a retirement within three cycles, and a
+read that samples inside that window may see either value.
 
 Column bus
 ----------
@@ -257,7 +259,8 @@ ITAGL older than the last clear are dropped without a count too. A group
 probes an ITAGL at the earliest in the cycle after its trigger strobe.
 
 With two probes outstanding, the segment that a dropped answer or beat flags
-is the older one, whose columns are being read. A reset keeps no record of
+is the older one, whose columns are being read. With no segment open in the
+group, it is counted and flags nothing. A reset keeps no record of
 the ITAGLs before it, so a beat that a column had already launched when a
 short reset ended is counted in ``COL_ERRORS`` like any beat with no read
 open.
@@ -558,7 +561,11 @@ Timing of register access:
   HIT_LIMIT when it admits the first event of a stream. A write therefore
   takes effect at the first stream admitted after it, and never splits a
   stream. COL_TIMEOUT, EOC_WATERMARK, SERVICE_PERIOD and POWER take effect
-  at once.
+  at once: from the cycle after the write is applied, a wait already in
+  progress (a column timer, a read waiting for free slots, read-back blocks
+  waiting behind data) is compared with the new value. The count of data
+  blocks since the last read-back block is kept across a SERVICE_PERIOD
+  write.
 
 Events, streams and truncation
 ------------------------------
@@ -630,7 +637,10 @@ accepted before the clear still produces exactly one event, in order:
 * Every other trigger in flight at the clear leaves as an empty truncated
   event: its tag and the marker.
 
-Triggers accepted after the clear are read out normally.
+Triggers accepted after the clear are read out normally. A clear does not
+touch the read-back queue, so every read decoded before it still gets its
+read-back block. The columns that a clear drops are not counted in
+``COL_TIMEOUTS`` or ``COL_ERRORS``.
 
 Reset
 -----
@@ -666,8 +676,14 @@ Where requests meet
        counted, and the segment flagged truncated
    * - counter write and increment in one cycle
      - the counter reads zero afterwards
-   * - register write and an upset of one of its copies in one cycle
+   * - write of a triplicated register (a configuration register, or a
+       pointer or tag entry of the trigger manager) and an upset of one of
+       its copies in one cycle
      - the write loads all three copies, and ``SEU_CORRECTED`` counts one
+   * - register read judged in the cycle in which a block leaves a full
+       read-back queue
+     - the read may be taken or dropped, and ``READBACK_DROPPED`` counts
+       exactly the reads that get no read-back block
    * - register write during a stream
      - takes effect at the next stream admitted
    * - lane-count change with blocks queued
