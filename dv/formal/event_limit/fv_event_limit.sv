@@ -1,0 +1,127 @@
+// Formal harness of the hit-limit stage against its reference checker.
+module fv_event_limit
+  import sby_pkg::*;
+#(
+    parameter int unsigned LIMIT_BITS = 5,  // hit limits driven, 0 to 2**LIMIT_BITS-1
+    parameter int unsigned PIXELS = 16  // hit map bits that may be set
+) (
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input logic                                   i_valid,
+    input sby_beat_t                              i_beat,
+    input itagl_t    [ BEAT_SLOTS-1:0]            i_itag,
+    input logic      [ BEAT_SLOTS-1:0]            i_seg_last,
+    input logic      [      EPS_W-1:0]            i_eps,
+    input logic      [HIT_LIMIT_W-1:0]            i_hit_limit,
+    input logic      [ BEAT_SLOTS-1:0][TAG_W-1:0] i_tag_rd_tag,
+    input logic                                   i_ready
+);
+
+  logic ready;
+  logic [BEAT_SLOTS-1:0][ITAG_W-1:0] tag_rd_itag;
+  logic valid;
+  sby_beat_t beat;
+  logic [BEAT_SLOTS-1:0] seg_last;
+  logic [BEAT_SLOTS-1:0] limit_trunc;
+  logic [EPS_W-1:0] eps;
+  logic [HIT_LIMIT_W-1:0] hit_limit;
+  logic clk_req;
+
+  // DUT
+  sby_event_limit u_limit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (1'b0),
+      .i_valid      (i_valid),
+      .i_beat       (i_beat),
+      .i_itag       (i_itag),
+      .i_seg_last   (i_seg_last),
+      .i_eps        (i_eps),
+      .i_hit_limit  (i_hit_limit),
+      .o_ready      (ready),
+      .o_tag_rd_itag(tag_rd_itag),
+      .i_tag_rd_tag (i_tag_rd_tag),
+      .o_valid      (valid),
+      .o_beat       (beat),
+      .o_seg_last   (seg_last),
+      .o_limit_trunc(limit_trunc),
+      .o_eps        (eps),
+      .o_hit_limit  (hit_limit),
+      .i_ready      (i_ready),
+      .o_clk_req    (clk_req)
+  );
+
+  fv_limit_check u_check (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (1'b0),
+      .i_valid      (i_valid),
+      .i_beat       (i_beat),
+      .i_seg_last   (i_seg_last),
+      .i_eps        (i_eps),
+      .i_hit_limit  (i_hit_limit),
+      .o_ready      (ready),
+      .i_tag_rd_tag (i_tag_rd_tag),
+      .o_valid      (valid),
+      .o_beat       (beat),
+      .o_seg_last   (seg_last),
+      .o_limit_trunc(limit_trunc),
+      .o_eps        (eps),
+      .o_hit_limit  (hit_limit),
+      .i_ready      (i_ready)
+  );
+
+  // ENVIRONMENT
+  // ToT and the encoder fields only ride along with their region, so they
+  // are held at zero to keep the state small.
+  logic first_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+  end
+
+  m_reset_first :
+  assume property (@(posedge i_clk) i_rst_n == !first_r);
+
+  m_limit_range :
+  assume property (@(posedge i_clk) (i_hit_limit >> LIMIT_BITS) == '0);
+
+  for (genvar k = 0; k < BEAT_SLOTS; k++) begin : g_slot
+    m_pixels :
+    assume property (@(posedge i_clk) (i_beat.slot[k].hitmap >> PIXELS) == '0);
+    m_quiet_fields :
+    assume property (@(posedge i_clk) (i_beat.slot[k].tot == '0) &&
+        (i_beat.slot[k].hmap_code == '0) && (i_beat.slot[k].hmap_len == '0) &&
+        (i_beat.slot[k].tot_field == '0) && (i_beat.slot[k].tot_len == '0));
+  end
+
+  // INDUCTION LEMMAS
+  // The stage keeps the open event's headroom, the checker its kept hits.
+  logic in_event;
+  logic limit_on;
+  logic [HIT_LIMIT_W:0] headroom_left;
+
+  assign in_event = u_check.order_r.in_event;
+  assign limit_on = u_check.limit_r != '0;
+  assign headroom_left = {1'b0, u_check.limit_r} - u_check.used_r;
+
+  l_idle_state :
+  assert property (@(posedge i_clk) first_r || in_event ||
+      ((u_limit.headroom_r == '1) && !u_limit.exceeded_r));
+  l_headroom :
+  assert property (@(posedge i_clk) first_r || !in_event || !limit_on ||
+      ((u_limit.exceeded_r == u_check.dropping_r) && (u_check.used_r <= {1'b0, u_check.limit_r}) &&
+       (u_check.dropping_r || ({1'b0, u_limit.headroom_r} == headroom_left))));
+  l_no_limit :
+  assert property (@(posedge i_clk) first_r || limit_on || !u_check.dropping_r);
+  l_synced :
+  assert property (@(posedge i_clk) first_r || (u_check.synced_r && !u_check.unlimited_r));
+  l_order :
+  assert property (@(posedge i_clk) first_r ||
+      ((!u_check.order_r.in_event || u_check.order_r.stream_open) &&
+       (!u_check.order_r.have_region || u_check.order_r.in_event) &&
+       (!u_check.order_r.ccol_closed || u_check.order_r.have_region)));
+  l_stage_valid :
+  assert property (@(posedge i_clk) first_r || (u_limit.valid_r == u_check.exp_valid_r));
+
+endmodule
