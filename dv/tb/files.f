@@ -6,3 +6,4 @@ dv/tb/sby_tb_serializer.sv
 dv/tb/sby_tb_tests.sv
 dv/tb/sby_tb_cover.sv
 dv/tb/tb_top.sv
+dv/formal/event_limit/fv_beat_rules_pkg.sv dv/formal/event_limit/fv_limit_check.sv dv/formal/event_limit/fv_mark_check.sv dv/tb/sby_tb_limit_bind.sv
