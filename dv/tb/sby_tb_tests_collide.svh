@@ -863,6 +863,13 @@
       force tb_top.col_stat_hits = idle_valid;
       force tb_top.col_stat_itag = idle_itag;
     end
+    // The valids are held low for one more cycle before the release. A
+    // released variable keeps its forced value until the matrix model next
+    // writes it, which would show the answer for a second cycle.
+    @(negedge i_clk);
+    #1;
+    if (beat) force tb_top.col_beat_valid = '0;
+    else force tb_top.col_stat_valid = '0;
     @(negedge i_clk);
     #1;
     if (beat) begin
