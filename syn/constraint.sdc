@@ -106,14 +106,14 @@ set port_budgets {
     o_fr_valid 8.5
     o_fr_data 8.5
     o_fr_ctrl 8.5
-    o_lane_pd 3.0
+    o_lane_pd 4.0
     o_clk_req 10.0
   }
   sby_lane_framer {
     i_valid 3.0
     i_data 3.0
     i_ctrl 3.0
-    i_pd 8.5
+    i_pd 7.5
     o_ready 4.5
     o_empty 3.0
     o_clk_req 10.5
