@@ -142,8 +142,12 @@ lists 53 connections, grouped below by budget.
      - ``lane_distributor.i_fr_empty``
      - 3.0
      - 8.5
-   * - ``lane_distributor.o_lane_pd``, ``o_rb_full``
-     - ``lane_framer.i_pd``, ``regs.i_rb_full``
+   * - ``lane_distributor.o_lane_pd``
+     - ``lane_framer.i_pd``
+     - 4.0
+     - 7.5
+   * - ``lane_distributor.o_rb_full``
+     - ``regs.i_rb_full``
      - 3.0
      - 8.5
    * - ``o_clk_req`` of the trigger manager, registers, column sequencer,
