@@ -53,7 +53,7 @@ only flops. ``syn/port_budgets.py`` then walks the instance connections of
 ``rtl/sby_top.sv`` and lists every connection that is combinational in both
 units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
 both and fails when a pair leaves less than the margin. For the current RTL it
-lists 53 connections, grouped below by budget.
+lists 40 connections, grouped below by budget.
 
 .. list-table::
    :header-rows: 1
@@ -215,39 +215,39 @@ slow-corner Liberty.
    * - unit
      - slack (ns)
      - limiting path
-   * - ``sby_regs``
-     - +0.11
-     - ``i_col_errors`` to ``o_clk_req``
    * - ``sby_event_builder``
-     - +0.38
+     - +0.35
      - ``i_ready`` to ``o_retire_cnt``
-   * - ``sby_col_seq``
-     - +0.41
-     - ``i_beat_itag`` to ``o_timeouts``
+   * - ``sby_regs``
+     - +0.51
+     - ``i_trig_seu`` to ``o_clk_req``
    * - ``sby_power_ctrl``
      - +0.57
      - ``i_req`` to the enable of a clock gate
-   * - ``sby_trigger_mgr``
-     - +0.81
-     - flop to ``o_seu_corrected``
    * - ``sby_lane_framer``
      - +0.82
      - ``i_valid`` to ``o_clk_req``
-   * - ``sby_eoc_buffer``
-     - +0.87
-     - ``i_pop`` to ``o_clk_req``
+   * - ``sby_trigger_mgr``
+     - +1.08
+     - ``i_tag_rd_itag`` to ``o_tag_rd_tag``
    * - ``sby_skid_buffer``
      - +1.16
      - ``i_ready`` to a flop
    * - ``sby_tot_packer``
      - +1.28
      - ``i_ready`` to ``o_ready``
+   * - ``sby_eoc_buffer``
+     - +1.45
+     - flop to ``o_empty``
    * - ``sby_lane_distributor``
-     - +1.63
+     - +1.60
      - ``i_fr_ready`` to ``o_fr_valid``
    * - ``sby_cmd_decoder``
      - +2.07
      - flop to ``o_reg_addr``
+   * - ``sby_col_seq``
+     - +2.96
+     - ``i_beat_itag`` to ``o_abort_itag``
    * - ``sby_hitmap_encoder``
      - +3.28
      - ``i_ready`` to ``o_ready``
@@ -268,8 +268,13 @@ Caveats
 - Unit timing maps each unit with ABC at the 12.5 ns clock alone. ABC takes
   every input as arriving at the clock edge, so it may place a late port deep
   in a gate chain. The OR of the status events in ``sby_regs`` is mapped as a
-  chain of 13 gates (2.4 ns), which sets that unit's +0.11 ns.
+  chain of gates, which sets that unit's +0.51 ns.
   The layout flow repairs against the SDC, which carries the real arrival.
+- Unit timing times data pins only, while the layout times the reset input
+  too, at the plain 3.0 ns. The lane distributor forces the lanes' power-down
+  from the reset input within the cycle, so ``o_lane_pd`` gets 4.0 ns and the
+  framer's ``i_pd`` 7.5 ns. With 3.0 ns that output missed by 0.36 ns in the
+  distributor's layout.
 - The skid buffer, the lane framer, the EoC buffer and the column sequencer
   have several instances. Every instance gets the same budgets.
 - The clock requests end at the power controller's clock gates, whose enable
