@@ -75,8 +75,8 @@ lists 40 connections, grouped below by budget.
      - ``regs.i_in_flight``
      - 3.5
      - 8.0
-   * - ``trigger_mgr.o_accepted``, ``o_seu_corrected``
-     - ``regs.i_trig_accepted``, ``i_trig_seu``
+   * - ``trigger_mgr.o_accepted``
+     - ``regs.i_trig_accepted``
      - 7.0
      - 4.5
    * - ``trigger_mgr.o_tag_rd_tag``
@@ -169,13 +169,14 @@ after clock tree synthesis a unit's own clock latency (0.94 ns in the trigger
 manager's layout) counts against its outputs and for its inputs. The event inputs of the
 register file are registered before they are counted, so only the clock
 request of ``sby_regs`` sees them within the cycle. Without that register the
-counter adders needed 5.3 to 5.5 ns on these inputs, while the SEU count takes
-6.2 ns in the trigger manager, so the pair did not fit in 11.5 ns. The column
-sequencer's timeout and error counts and the EoC buffer's free-slot count
-leave from flops, so their connections keep the plain budgets. Both had
-passed unit timing through logic, but in the EoC buffer's layout the free
-count missed its 4.0 ns output budget by 1.57 ns (clock latency and a long
-output wire), and the column counts had only 0.07 ns to spare before layout.
+counter adders needed 5.3 to 5.5 ns on these inputs, while the SEU count took
+6.2 ns in the trigger manager, so the pair did not fit in 11.5 ns. The SEU
+count now leaves the trigger manager from a flop, and so do the column
+sequencer's timeout and error counts and the EoC buffer's free-slot count,
+so their connections keep the plain budgets. The last two had passed unit
+timing through logic, but in the EoC buffer's layout the free count missed
+its 4.0 ns output budget by 1.57 ns (clock latency and a long output wire),
+and the column counts had only 0.07 ns to spare before layout.
 
 Units with a path from an input straight to an output (the skid-buffer
 ready chain, the pop from the EoC buffers through the event builder, every

@@ -52,7 +52,6 @@ set port_budgets {
     o_retire_ptr 2.0
     o_in_flight 3.5
     o_accepted 7.0
-    o_seu_corrected 7.0
     o_clk_req 10.5
   }
   sby_regs {
@@ -60,7 +59,6 @@ set port_budgets {
     i_in_flight 8.0
     i_trig_accepted 4.5
     i_hit_limit_trunc 4.5
-    i_trig_seu 4.5
     i_cmd_locked 8.5
     i_rb_full 8.5
     o_cfg 2.0
