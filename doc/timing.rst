@@ -219,12 +219,12 @@ slow-corner Liberty.
    * - ``sby_event_builder``
      - +0.35
      - ``i_ready`` to ``o_retire_cnt``
-   * - ``sby_regs``
-     - +0.51
-     - ``i_trig_seu`` to ``o_clk_req``
    * - ``sby_power_ctrl``
      - +0.57
      - ``i_req`` to the enable of a clock gate
+   * - ``sby_regs``
+     - +0.70
+     - ``i_trig_accepted`` to ``o_clk_req``
    * - ``sby_lane_framer``
      - +0.82
      - ``i_valid`` to ``o_clk_req``
@@ -269,7 +269,7 @@ Caveats
 - Unit timing maps each unit with ABC at the 12.5 ns clock alone. ABC takes
   every input as arriving at the clock edge, so it may place a late port deep
   in a gate chain. The OR of the status events in ``sby_regs`` is mapped as a
-  chain of gates, which sets that unit's +0.51 ns.
+  chain of gates, which sets that unit's +0.70 ns.
   The layout flow repairs against the SDC, which carries the real arrival.
 - Unit timing times data pins only, while the layout times the reset input
   too, at the plain 3.0 ns. The lane distributor forces the lanes' power-down
