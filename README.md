@@ -108,32 +108,30 @@ testbenches.
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 24 of 24 tasks pass (7 unbounded proofs, 9 bounded at depth 6 to 16, 8 covers) | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 21.2 minutes on 6 of the 8 cores (`taskset -c 0-5`) and 40.2 minutes on 2 cores (`taskset -c 6,7`), the two runs side by side with a layout on the same machine; 126 passed, 0 failed in each | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
-| Whole block: cells, flops, area | 285,904 cells, 27,732 flops, 6.29 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing, before placement | +1.76 ns, no failing endpoint, reset +5.56 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
+| Whole block: cells, flops, area | 290,975 cells, 27,943 flops, 6.33 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,811 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | all 14 units met, from +0.11 ns (register file) to +5.70 ns (block splitter); event builder +0.38, column sequencer +0.41, EoC buffer +0.87 with the SRAM's slow Liberty | at least 0 | `make unit-timing` |
-| Connections through logic on both sides of a unit boundary | 53, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | all 14 units met, from +0.35 ns (event builder) to +5.70 ns (block splitter); register file +0.70, EoC buffer +1.45 with the SRAM's slow Liberty | at least 0 | `make unit-timing` |
+| Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after reset; `empty_event`, `boundary_63` and `upsets` pass (netlist of the RTL before the last area cuts, see known issues) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers, 38.0 mW at 1e-3, 100 % of cell pins annotated from the VCD (same earlier netlist) | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners | not passed: trigger manager and EoC buffer (three SRAM macros) routed with no open net and no DRC violation, positive setup and hold slack at both corners against 3.0 ns port delays (setup +2.37 and +2.70 ns slow, hold +0.20 and +0.07 ns fast), but -0.13 and -1.57 ns slow setup against the unit budgets; other units not laid out on the current RTL (see known issues) | every unit passes | `make pnr` |
 
-The whole-block figures come from the RTL before the register file's
-registered status events. The cells per unit of that run (`make synth`,
-typical-library areas) are:
+The cells per unit of the last `make synth` (typical-library areas) are:
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
-| event builder | 1 | 123,295 | 43.1 % | 6,424 | 1,411,911 |
-| EoC buffer (without its SRAM) | 8 | 64,657 | 22.6 % | 11,232 | 1,146,632 |
-| stream assembler | 1 | 39,223 | 13.7 % | 2,272 | 513,347 |
-| column sequencer | 8 | 19,961 | 7.0 % | 1,656 | 286,532 |
-| trigger manager | 1 | 12,030 | 4.2 % | 1,594 | 219,840 |
-| skid buffer | 4 | 9,404 | 3.3 % | 2,306 | 189,247 |
-| ToT packer | 1 | 5,676 | 2.0 % | 549 | 82,993 |
-| hit-map encoder | 1 | 5,113 | 1.8 % | 593 | 80,137 |
-| registers | 1 | 3,067 | 1.1 % | 334 | 45,056 |
+| event builder | 1 | 123,006 | 42.3 % | 6,424 | 1,381,777 |
+| EoC buffer (without its SRAM) | 8 | 69,459 | 23.9 % | 11,312 | 1,209,410 |
+| stream assembler | 1 | 39,437 | 13.6 % | 2,272 | 512,216 |
+| column sequencer | 8 | 19,805 | 6.8 % | 1,712 | 287,066 |
+| trigger manager | 1 | 12,091 | 4.2 % | 1,594 | 220,633 |
+| skid buffer | 4 | 9,404 | 3.2 % | 2,306 | 189,247 |
+| ToT packer | 1 | 5,893 | 2.0 % | 549 | 86,694 |
+| hit-map encoder | 1 | 5,265 | 1.8 % | 593 | 81,081 |
+| registers | 1 | 3,116 | 1.1 % | 409 | 48,391 |
 | lane framer | 4 | 1,789 | 0.6 % | 528 | 45,784 |
-| lane distributor | 1 | 861 | 0.3 % | 135 | 14,544 |
+| lane distributor | 1 | 882 | 0.3 % | 135 | 14,738 |
 | block splitter | 1 | 533 | 0.2 % | 72 | 8,265 |
 | command decoder | 1 | 203 | 0.1 % | 37 | 3,638 |
 | power controller | 1 | 86 | 0.0 % | 0 | 1,368 |
@@ -167,10 +165,20 @@ The formal checks, with their kind, size and depth:
 | EoC buffer | `deep_order` and `deep_rest` bounded at depth 11, past the SRAM round trip (step 10); `overflow` and `overflow_no_trunc` bounded at depth 14 and 16, with real drops; covers at depth 12 and 14 | 4 rows, 2 flag rows, 1 prefetch row |
 | event builder | `queue` unbounded (k-induction, depth 3): arrival order, each entry leaves once, held count | one full-size queue |
 | event builder | `order` bounded at depth 9: regions in ccol and qrow order within an event, events in ITAG order, nothing after a stream end in a beat; `once` bounded at depth 9: a chosen entry leaves at most once and before its event ends; `progress` bounded at depth 14: with the output ready and the next event complete, the output is empty at most 2 cycles in a row; `cover` at depth 9 | select with 2 groups |
+| event builder, hit-limit stage | `limit` unbounded (k-induction, depth 3) against a reference with a per-event hit counter: dropped regions, truncation flag, strobe, handshake, no beat with two streams; `limit_wide` bounded at depth 4 for every 16-bit limit; `limit_cover` at depth 5 | hit limits 0 to 31 in the proof, no clear |
+| event builder, mark stage | `mark` unbounded (k-induction, depth 3): islast and isneighbor against a reference with the previous surviving region, across beats; `mark_cover` at depth 5 | no clear |
 
-The formal properties of the trigger manager, TMR register, command decoder,
-EoC buffer and event builder also run as concurrent assertions in
-simulation, written in the assertion section of each module.
+Every formal property also runs as a concurrent assertion in simulation.
+Those of the trigger manager, TMR register and EoC buffer are written in the
+assertion section of each module. The command decoder's and the event
+select's are kept once, in `sby_cmd_decoder_check` and
+`sby_event_order_check`, which hold each property in both forms and are
+instantiated in the formal harness and in the module's assertion section.
+The lane distributor's checker and the hit-limit and mark checkers live
+under `dv/formal` and are bound into every top-level test (and the builder's
+unit test) by `dv/tb/sby_tb_bind_lane_distributor.sv` and
+`dv/tb/sby_tb_limit_bind.sv`. `doc/microarchitecture.rst` maps each lane
+distributor property to its twin.
 
 ## Known issues
 
