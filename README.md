@@ -93,9 +93,9 @@ testbenches.
 | Payload utilization, four lanes, 1e-3 random clusters, plain | 98.1 % | at least 90 % | `make test` (`top_utilization`) |
 | Payload utilization, four lanes, 1e-3 random clusters, binary tree | 95.4 % | at least 90 % | `make test` (`top_utilization`) |
 | Encoder rate, four lanes, binary tree, ToT off, clusters of 2 to 10, builder backlog waiting | 2.62 regions per cycle along eta, 2.67 along phi (the output held the encoder in 28 % of the phi window) | at least 2.0 | `make test` (`top_encoder_rate`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 4.04 % of 31,357 flops | at most 15 % | `make test` (`top_power_low_occ`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes | 4.04 % of 31,357 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
-| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 32.4 % of 31,357 flops | none | `make test` (`top_power_high_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 4.04 % of 31,493 flops | at most 15 % | `make test` (`top_power_low_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes | 4.04 % of 31,493 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
+| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 35.9 % of 31,493 flops | none | `make test` (`top_power_high_occ`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-6 | tree smaller at all 4 points (40 events with hits per point) | tree never larger | `make test` (`top_tree_vs_plain_low_occ`) |
@@ -103,7 +103,7 @@ testbenches.
 | Overflow of a 576-region segment behind a held builder | 396 regions kept, EOC_OVERFLOW +180, as predicted from the specified capacity | as specified | `make test` (`top_eoc_overflow_held`) |
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.40 (3.29 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 99.9 % (334 of 334 lines, 401 of 402 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's points) | 99.9 % (344 of 344 lines, 401 of 402 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
 | Test plan cover points | 369 of 369 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 24 of 24 tasks pass (7 unbounded proofs, 9 bounded at depth 6 to 16, 8 covers) | all pass | `make formal` |
