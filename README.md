@@ -210,16 +210,23 @@ or a weakness found, with its reason. No test is in
   antenna repair after detailed route took 15 to 20 minutes per pass here.
 - Whole-block timing is before placement, with zero wire length and an
   ideal clock (no clock tree, no gating-cell delay), so placement will use
-  part of the +1.76 ns. The figure `make synth` prints before buffering is
+  part of the +3.71 ns. The figure `make synth` prints before buffering is
   not a timing result. The cell count depends on how ABC is split (535,256
   cells flat, 285,904 one unit at a time).
-- Unit timing is before placement, without wire load or clock latency. In
-  layout a unit's own clock latency counts against its outputs (0.94 ns in
-  the trigger manager's layout). The column sequencer's `o_timeouts` and
-  `o_errors` (+0.07 ns) and the voted outputs of the triplicated registers
-  (2.0 ns budgets) are the ports most likely to fail in layout until they
-  are registered. The 1.0 ns wire margin assumes balanced branch clock trees
-  and has not been checked after layout.
+- Unit timing is before placement, without wire load or clock latency, and
+  times data pins only. In layout a unit's own clock latency counts against
+  its outputs, and the reset input is timed too. The 1.0 ns wire margin
+  assumes balanced branch clock trees and has not been checked after layout,
+  because the block is laid out unit by unit.
+- The EoC buffer's clock request no longer reads the pop input, which came
+  too late from the event builder for the gate. Its clock therefore runs
+  while entries are shown or rows are stored, even when the builder does not
+  pop. This left 1e-6 at 4.04 % and raised 1e-3 from 32.4 % to 35.9 % of
+  flops clock-enabled. The EoC unit test's idle-clock check was changed with
+  it, to expect the clock on while entries are shown.
+- The lane distributor forces the lanes' power-down from the reset input
+  within the cycle, so `o_lane_pd` has a path from `i_rst_n` and a 4.0 ns
+  budget.
 - `make netlist-sim` and `make power` ran on the netlist of an earlier
   synthesis (the RTL before this release's area cuts, the register file's
   registered status events and the trigger manager's registered upset
@@ -238,9 +245,16 @@ or a weakness found, with its reason. No test is in
   progress), at 2 groups with at most 2 or 3 events in the select, a
   constant configuration and no clear. The queue and the select are proved
   apart, the select assuming the head flags that the queue is proved to
-  give. The hit-limit and mark stages are covered by simulation only. The
-  simulation twin of the progress property counts only while every EoC
-  buffer is empty, with a bound of 3 cycles.
+  give. In simulation the progress property counts only while every EoC
+  buffer is empty, with a bound of 3 cycles, and the rule that a followed
+  flag-only entry ends its event truncated is reached in formal only.
+- The hit-limit and mark proofs drive no clear (clears are checked in
+  simulation only), prove the hit limit unbounded for limits 0 to 31 and
+  bounded at depth 4 for larger ones, hold ToT (and, for the mark stage, the
+  hit map) at zero, and name RTL registers in their induction lemmas. Their
+  checkers are stricter than the specification: they expect exactly one beat
+  of latency in the hit-limit stage and one hit-limit strobe per cycle while
+  one is owed, so a legal RTL change can break them.
 - The specified overflow capacity of 396 regions per group is exact only
   with the builder held in an older event. `top_eoc_overflow_oldest`, where
   the builder drains the segment itself, checks the specified lower bound
@@ -257,10 +271,16 @@ or a weakness found, with its reason. No test is in
 - At 1e-6 each point of `top_tree_vs_plain_low_occ` rests on 40 events with
   hits. `top_encoder_rate` reads the encoder's ports, so it does not run on
   the netlist.
-- The lane distributor's formal properties were not mapped one by one to
-  the module's concurrent assertions. The new ready rule has both forms, and
-  the module carries its own assertion set, but a twin for each formal
-  property (progress and data tracking among them) has not been checked.
+- The simulation twins of the lane distributor's tracking properties follow
+  every seventh accepted block, and cannot check that its data appears
+  nowhere else, because simulation payloads are not unique. No planted fault
+  made `a_tracked` fail first in simulation. The formal-only assumptions on
+  the proof's free inputs have no simulation form, and the checkers' cover
+  properties are not read by `make coverage`.
+- `doc/interface.rst` now gives the outcome where a read meets a departing
+  read-back block, a register write meets a wait in progress, and a read of
+  `IN_FLIGHT` meets a trigger or a retirement. No test drives these three
+  meetings yet.
 - In simulation there is no upset input, so the assertion twins of the TMR
   register's upset properties check the count against the disagree flags.
 - `.ci/run` installs missing tools with apt, but sby, eqy and slang are not
