@@ -29,6 +29,23 @@ for file in "${netlist}" "${stdcell_lib}" "${sram_lib}" "${cell_verilog}/sg13g2_
 done
 mkdir -p "${out}"
 
+# RESET FROM X IN ICARUS
+# This runs ahead of the Verilator build, which takes over an hour.
+if [[ "${1:-}" != "--build-only" ]]; then
+  # Icarus prints a message for each conditional edge path of the cell models.
+  # Timing is off here, so those lines are left out of the error output.
+  rm -f "${out}/reset.vvp"
+  iverilog -g2012 -gno-specify -o "${out}/reset.vvp" rtl/sby_pkg.sv "${cell_verilog}/sg13g2_stdcell.v" \
+    "${cell_verilog}/sg13g2_udp.v" "${sram_model}" "${netlist}" dv/gls/tb_gls_reset.sv \
+    >"${out}/reset.build.log" 2>&1 || {
+    grep -v "sorry: ifnone with an edge-sensitive path" "${out}/reset.build.log" | tail -n 20
+    fail "Icarus could not build the reset check, see ${out}/reset.build.log"
+  }
+  nice -n 10 vvp -n "${out}/reset.vvp" >"${out}/reset.log" 2>&1 || true
+  grep "^cycle\|^GLS RESET" "${out}/reset.log" | tail -n 5
+  grep -q "^GLS RESET PASS" "${out}/reset.log" || fail "reset from X, see ${out}/reset.log"
+fi
+
 # CELL MODELS FOR VERILATOR
 # Verilator takes neither the PDK's sequential primitives nor, in useful
 # time, half a million cell instances. Yosys therefore models the cells from
@@ -47,30 +64,26 @@ if [[ -n "${stale}" ]]; then
     read_verilog ${netlist}; hierarchy -check -top sby_top; flatten -separator / -noscopeinfo; \
     write_verilog -noattr ${out}/sby_top_flat.v" >/dev/null || fail "Yosys could not flatten the netlist"
   echo "netlist-sim: building tb_top on the netlist, log in ${out}/top.build.log"
-  nice -n 10 verilator --binary --assert --timing --trace --trace-underscore -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -DSBY_NETLIST +incdir+dv/gls \
-    -CFLAGS "-O0 -I${PWD}/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    -Mdir "${out}/top" rtl/sby_pkg.sv dv/gls/sg13g2_slgcp_1.sv "${sram_model}" "${out}/sby_top_flat.v" \
-    -f dv/tb/sim.f dv/gls/sby_gls_probe.sv --top-module tb_top >"${out}/top.build.log" 2>&1 || {
+  rm -f "${out}/top/Vtb_top"
+  nice -n 10 verilator --cc --exe --main --assert --timing --trace --trace-underscore -j 2 -Wno-fatal -Wno-lint \
+    -Wno-style --x-assign unique --x-initial unique -DSBY_NETLIST +incdir+dv/gls \
+    -CFLAGS "-O0 -I${PWD}/dv/model" -Mdir "${out}/top" rtl/sby_pkg.sv dv/gls/sg13g2_slgcp_1.sv \
+    "${sram_model}" "${out}/sby_top_flat.v" -f dv/tb/sim.f dv/gls/sby_gls_probe.sv --top-module tb_top \
+    >"${out}/top.build.log" 2>&1 || {
     tail -n 20 "${out}/top.build.log"
-    fail "the Verilator build stopped, see ${out}/top.build.log"
+    fail "Verilator stopped, see ${out}/top.build.log"
+  }
+
+  # The C++ is compiled after Verilator has exited, not by its own --build.
+  # Verilator keeps the whole flat model in memory while it waits, and the
+  # two together reached the kernel's out-of-memory handler on this netlist.
+  nice -n 10 make -C "${out}/top" -f Vtb_top.mk -j 2 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+    >>"${out}/top.build.log" 2>&1 || {
+    tail -n 20 "${out}/top.build.log"
+    fail "the C++ build of the netlist testbench stopped, see ${out}/top.build.log"
   }
 fi
 [[ "${1:-}" == "--build-only" ]] && exit 0
-
-# RESET FROM X IN ICARUS
-# Icarus prints a message for each conditional edge path of the cell models.
-# Timing is off here, so those lines are left out of the error output.
-rm -f "${out}/reset.vvp"
-iverilog -g2012 -gno-specify -o "${out}/reset.vvp" rtl/sby_pkg.sv "${cell_verilog}/sg13g2_stdcell.v" \
-  "${cell_verilog}/sg13g2_udp.v" "${sram_model}" "${netlist}" dv/gls/tb_gls_reset.sv \
-  >"${out}/reset.build.log" 2>&1 || {
-  grep -v "sorry: ifnone with an edge-sensitive path" "${out}/reset.build.log" | tail -n 20
-  fail "Icarus could not build the reset check, see ${out}/reset.build.log"
-}
-nice -n 10 vvp -n "${out}/reset.vvp" >"${out}/reset.log" 2>&1 || true
-grep "^cycle\|^GLS RESET" "${out}/reset.log" | tail -n 5
-grep -q "^GLS RESET PASS" "${out}/reset.log" || fail "reset from X, see ${out}/reset.log"
 
 # TOP-LEVEL TESTS ON THE NETLIST
 for entry in "${tests[@]}"; do
