@@ -30,20 +30,19 @@ done
 mkdir -p "${out}"
 
 # RESET FROM X IN ICARUS
-# This runs ahead of the Verilator build, which takes over an hour.
-if [[ "${1:-}" != "--build-only" ]]; then
-  # Icarus prints a message for each conditional edge path of the cell models.
-  # Timing is off here, so those lines are left out of the error output.
-  rm -f "${out}/reset.vvp"
-  iverilog -g2012 -gno-specify -o "${out}/reset.vvp" rtl/sby_pkg.sv "${cell_verilog}/sg13g2_stdcell.v" \
-    "${cell_verilog}/sg13g2_udp.v" "${sram_model}" "${netlist}" dv/gls/tb_gls_reset.sv \
-    >"${out}/reset.build.log" 2>&1 || {
-    grep -v "sorry: ifnone with an edge-sensitive path" "${out}/reset.build.log" | tail -n 20
-    fail "Icarus could not build the reset check, see ${out}/reset.build.log"
-  }
+# The check needs no Verilator model, so it runs beside the Verilator build,
+# which takes over an hour. Its result is read after the build.
+reset_check() {
+  rm -f "${out}/reset.vvp" "${out}/reset.log"
+  nice -n 10 iverilog -g2012 -gno-specify -o "${out}/reset.vvp" rtl/sby_pkg.sv \
+    "${cell_verilog}/sg13g2_stdcell.v" "${cell_verilog}/sg13g2_udp.v" "${sram_model}" "${netlist}" \
+    dv/gls/tb_gls_reset.sv \
+    >"${out}/reset.build.log" 2>&1 || return 1
   nice -n 10 vvp -n "${out}/reset.vvp" >"${out}/reset.log" 2>&1 || true
-  grep "^cycle\|^GLS RESET" "${out}/reset.log" | tail -n 5
-  grep -q "^GLS RESET PASS" "${out}/reset.log" || fail "reset from X, see ${out}/reset.log"
+}
+if [[ "${1:-}" != "--build-only" ]]; then
+  reset_check &
+  reset_pid=$!
 fi
 
 # CELL MODELS FOR VERILATOR
@@ -65,8 +64,8 @@ if [[ -n "${stale}" ]]; then
     write_verilog -noattr ${out}/sby_top_flat.v" >/dev/null || fail "Yosys could not flatten the netlist"
   echo "netlist-sim: building tb_top on the netlist, log in ${out}/top.build.log"
   rm -f "${out}/top/Vtb_top"
-  nice -n 10 verilator --cc --exe --main --assert --timing --trace --trace-underscore -j 2 -Wno-fatal -Wno-lint \
-    -Wno-style --x-assign unique --x-initial unique -DSBY_NETLIST +incdir+dv/gls \
+  nice -n 10 verilator --cc --exe --main --assert --timing --trace --trace-underscore -j 2 \
+    -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -DSBY_NETLIST +incdir+dv/gls \
     -CFLAGS "-O0 -I${PWD}/dv/model" -Mdir "${out}/top" rtl/sby_pkg.sv dv/gls/sg13g2_slgcp_1.sv \
     "${sram_model}" "${out}/sby_top_flat.v" -f dv/tb/sim.f dv/gls/sby_gls_probe.sv --top-module tb_top \
     >"${out}/top.build.log" 2>&1 || {
@@ -84,6 +83,15 @@ if [[ -n "${stale}" ]]; then
   }
 fi
 [[ "${1:-}" == "--build-only" ]] && exit 0
+
+# Icarus prints a message for each conditional edge path of the cell models.
+# Timing is off here, so those lines are left out of the error output.
+wait "${reset_pid}" || {
+  grep -v "sorry: ifnone with an edge-sensitive path" "${out}/reset.build.log" | tail -n 20
+  fail "Icarus could not build the reset check, see ${out}/reset.build.log"
+}
+grep "^cycle\|^GLS RESET" "${out}/reset.log" | tail -n 5
+grep -q "^GLS RESET PASS" "${out}/reset.log" || fail "reset from X, see ${out}/reset.log"
 
 # TOP-LEVEL TESTS ON THE NETLIST
 for entry in "${tests[@]}"; do
