@@ -29,10 +29,12 @@ done
 ./syn/netlist_sim.sh --build-only || fail "no netlist testbench"
 mkdir -p "${out}"
 
-for entry in "${cases[@]}"; do
-  read -r name occupancy <<<"${entry}"
-  log=${out}/${name}.log
-  vcd=${out}/${name}.vcd
+# ONE OCCUPANCY
+# The two cases run side by side, each in its own subshell, so a failure
+# ends only its own case. Each writes a summary file, printed in order.
+power_case() {
+  local name=$1 occupancy=$2
+  local log=${out}/${name}.log vcd=${out}/${name}.vcd start_ps end_ps sim_ps scale share
 
   # SIMULATION WITH A VCD OF THE WINDOW
   # The netlist probe ends the run with the window, so the test's result line
@@ -82,7 +84,8 @@ for entry in "${cases[@]}"; do
     END { if (total > 0) printf "%.1f", 100 * vcd / total }' "${out}/${name}.txt")
   [[ -n "${share}" ]] || fail "no activity annotation counts in ${out}/${name}.txt"
   awk -v s="${share}" -v f="${annotated_floor}" 'BEGIN { exit !(s >= f) }' ||
-    fail "${name}, only ${share} % of the cell pins take their activity from ${vcd} (floor ${annotated_floor} %)"
+    fail "${name}, only ${share} % of the cell pins take their activity from ${vcd}" \
+      "(floor ${annotated_floor} %)"
   for group in Sequential Combinational Clock Macro Total; do
     grep -q "^${group} " "${out}/${name}.txt" || fail "no ${group} line in ${out}/${name}.txt"
   done
@@ -90,5 +93,19 @@ for entry in "${cases[@]}"; do
   echo "power: ${share} % of the cell pins annotated from the VCD"
   grep -E "^[a-z_]+ +[0-9]+$" "${out}/${name}.txt"
   grep -E "^(Group|Sequential|Combinational|Clock|Macro|Total) " "${out}/${name}.txt"
+}
+
+pids=()
+for entry in "${cases[@]}"; do
+  read -r name occupancy <<<"${entry}"
+  power_case "${name}" "${occupancy}" >"${out}/${name}.summary" 2>&1 &
+  pids+=($!)
 done
+status=0
+for index in "${!cases[@]}"; do
+  wait "${pids[index]}" || status=1
+  read -r name _ <<<"${cases[index]}"
+  cat "${out}/${name}.summary"
+done
+((status == 0)) || fail "see the lines above"
 echo "power: done, reports in ${out}"
