@@ -4,8 +4,8 @@
 // flop named after the bit and its reset value (SDFFE_PN0P or PN1P), whose
 // state is a variable named IQ after the Liberty function. The state is
 // forced and released before the next edge, so the flop holds the wrong
-// value for one edge as in the RTL test. A name the netlist lacks stops the
-// Verilator build.
+// value for one edge as in the RTL test. A name missing from the netlist
+// stops the build of the netlist testbench.
 `define SBY_FORMAT_COPY1 format_copy1()
 `define SBY_ALLOC_COPY0 alloc_copy0()
 `define SBY_ALLOC_COPY2 alloc_copy2()
