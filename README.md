@@ -113,8 +113,8 @@ testbenches.
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
 | Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | all 14 units met, from +0.35 ns (event builder) to +5.70 ns (block splitter); register file +0.70, EoC buffer +1.45 with the SRAM's slow Liberty | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
-| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after reset; `empty_event`, `boundary_63` and `upsets` pass (netlist of the RTL before the last area cuts, see known issues) | all known, one test passes | `make netlist-sim` |
-| Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers, 38.0 mW at 1e-3, 100 % of cell pins annotated from the VCD (same earlier netlist) | reported | `make power` |
+| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
+| Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers (5.72 sequential, 0.42 combinational, 0.45 clock), 43.1 mW at 1e-3 (30.4, 10.0, 2.26), 100 % of 1,005,790 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners | not passed: trigger manager and EoC buffer (three SRAM macros) routed with no open net and no DRC violation, positive setup and hold slack at both corners against 3.0 ns port delays (setup +2.37 and +2.70 ns slow, hold +0.20 and +0.07 ns fast), but -0.13 and -1.57 ns slow setup against the unit budgets; other units not laid out on the current RTL (see known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
@@ -227,15 +227,12 @@ or a weakness found, with its reason. No test is in
 - The lane distributor forces the lanes' power-down from the reset input
   within the cycle, so `o_lane_pd` has a path from `i_rst_n` and a 4.0 ns
   budget.
-- `make netlist-sim` and `make power` ran on the netlist of an earlier
-  synthesis (the RTL before this release's area cuts, the register file's
-  registered status events and the trigger manager's registered upset
-  count), not on the netlist of the last `make synth`. A Verilator build of
-  the whole netlist takes over an hour here and peaked at 12 GB. The upset
-  test's flop names for the current hierarchy were checked by reading the
-  netlist, not by simulating it. The power figures are taken with the VCD
-  time stamps scaled to the 12.5 ns clock (the testbench clock runs at
-  50 ns), and the script with that scaling has not been run end to end.
+- `make netlist-sim` and `make power` run on the netlist before placement,
+  with no clock tree and no timing, three tests and one power window of
+  4,000 cycles on seed 1. The VCD time stamps are divided by 4 to the
+  12.5 ns period, because the testbench clock runs at 50 ns. The Verilator
+  build of the netlist takes about 45 minutes and 11.4 GB, so it runs only
+  outside CI.
 - The EoC buffer's full-size formal check is bounded at depth 9. Its deep
   checks run at a reduced size, start the data registers at zero and allow
   no clear and no reset after the first; random initial data, clear and
