@@ -1,4 +1,7 @@
 // Reference checkers of the hit-limit and mark stages in every event builder.
+// The netlist testbench runs without them, as it does without the lane
+// distributor checker, because it binds nothing into the synthesized units.
+`ifndef SBY_NETLIST
 bind sby_event_limit fv_limit_check u_limit_check (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -34,3 +37,4 @@ bind sby_event_mark fv_mark_check u_mark_check (
     .o_retire_cnt     (o_retire_cnt),
     .o_hit_limit_trunc(o_hit_limit_trunc)
 );
+`endif

@@ -41,6 +41,7 @@ mark_cover: prep -top fv_event_mark
 ../../../rtl/sby_event_limit.sv
 ../../../rtl/sby_event_mark.sv
 fv_beat_rules_pkg.sv
+fv_check_macros.svh
 fv_limit_check.sv
 fv_mark_check.sv
 fv_event_limit.sv

@@ -22,21 +22,7 @@ module fv_limit_check
     input logic                                   i_ready
 );
 
-  // The formal build takes one-expression properties, which simulation runs
-  // as implications.
-`ifdef FORMAL
-  `define FV_LIMIT_ASSERT(name, cause, result) \
-  name : assert property (@(posedge i_clk) !i_rst_n || !(cause) || (result));
-  `define FV_LIMIT_RULE(name, cause, result) \
-  name : assume property (@(posedge i_clk) !i_rst_n || !(cause) || (result));
-`else
-  `define FV_LIMIT_ASSERT(name, cause, result) \
-  name : assert property (@(posedge i_clk) disable iff (!i_rst_n) (cause) |-> (result));
-  `define FV_LIMIT_RULE(name, cause, result) \
-  name : assert property (@(posedge i_clk) disable iff (!i_rst_n) (cause) |-> (result));
-`endif
-  `define FV_LIMIT_COVER(name, cause) \
-  name : cover property (@(posedge i_clk) i_rst_n && (cause));
+  `include "fv_check_macros.svh"
 
   localparam int unsigned COUNT_W = HIT_LIMIT_W + 1;
   localparam int unsigned FILL_W = $clog2(BEAT_SLOTS + 1);
@@ -229,28 +215,28 @@ module fv_limit_check
 
   // INPUT RULES
   // Formal proofs assume these, simulation checks them on the select output.
-  `FV_LIMIT_RULE(r_in_order, synced_r && i_valid && !i_clear, in_step.ok)
-  `FV_LIMIT_RULE(r_in_seg_last, i_valid, (i_seg_last & ~region_slots) == '0)
-  `FV_LIMIT_RULE(r_in_limit_held, synced_r && i_valid && order_r.in_event, i_hit_limit == limit_r)
-  `FV_LIMIT_RULE(r_in_cleared_event, unlimited_r && i_valid && !i_clear, !region_before_start)
+  `FV_RULE(r_in_order, synced_r && i_valid && !i_clear, in_step.ok)
+  `FV_RULE(r_in_seg_last, i_valid, (i_seg_last & ~region_slots) == '0)
+  `FV_RULE(r_in_limit_held, synced_r && i_valid && order_r.in_event, i_hit_limit == limit_r)
+  `FV_RULE(r_in_cleared_event, unlimited_r && i_valid && !i_clear, !region_before_start)
 
   // CHECKS
-  `FV_LIMIT_ASSERT(a_valid, 1'b1, o_valid == exp_valid_r)
-  `FV_LIMIT_ASSERT(a_no_overwrite, accept, !exp_valid_r || fire)
-  `FV_LIMIT_ASSERT(a_ready_when_empty, !exp_valid_r, o_ready)
-  `FV_LIMIT_ASSERT(a_beat, o_valid, (o_beat == exp_beat_r) && (o_seg_last == exp_seg_last_r))
-  `FV_LIMIT_ASSERT(a_limit_trunc, o_valid, o_limit_trunc == exp_limit_trunc_r)
-  `FV_LIMIT_ASSERT(a_snapshot, o_valid, (o_eps == exp_eps_r) && (o_hit_limit == exp_limit_r))
-  `FV_LIMIT_ASSERT(a_shape, o_valid, out_shape_ok)
+  `FV_ASSERT(a_valid, 1'b1, o_valid == exp_valid_r)
+  `FV_ASSERT(a_no_overwrite, accept, !exp_valid_r || fire)
+  `FV_ASSERT(a_ready_when_empty, !exp_valid_r, o_ready)
+  `FV_ASSERT(a_beat, o_valid, (o_beat == exp_beat_r) && (o_seg_last == exp_seg_last_r))
+  `FV_ASSERT(a_limit_trunc, o_valid, o_limit_trunc == exp_limit_trunc_r)
+  `FV_ASSERT(a_snapshot, o_valid, (o_eps == exp_eps_r) && (o_hit_limit == exp_limit_r))
+  `FV_ASSERT(a_shape, o_valid, out_shape_ok)
 
   // COVERS
-  `FV_LIMIT_COVER(c_limit_trunc, fire && (o_limit_trunc != '0))
-  `FV_LIMIT_COVER(c_limit_trunc_later_beat, fire && o_limit_trunc[0] && !o_beat.slot[0].ev_start)
-  `FV_LIMIT_COVER(c_limit_two_events, fire && (o_limit_trunc != '0) && o_beat.slot[1].ev_start)
-  `FV_LIMIT_COVER(c_held, o_valid && !i_ready && i_valid)
+  `FV_COVER(c_limit_trunc, fire && (o_limit_trunc != '0))
+  `FV_COVER(c_limit_trunc_later_beat, fire && o_limit_trunc[0] && !o_beat.slot[0].ev_start)
+  `FV_COVER(c_limit_two_events, fire && (o_limit_trunc != '0) && o_beat.slot[1].ev_start)
+  `FV_COVER(c_held, o_valid && !i_ready && i_valid)
 
-  `undef FV_LIMIT_ASSERT
-  `undef FV_LIMIT_RULE
-  `undef FV_LIMIT_COVER
+  `undef FV_ASSERT
+  `undef FV_RULE
+  `undef FV_COVER
 
 endmodule

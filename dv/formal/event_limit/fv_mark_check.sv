@@ -18,21 +18,7 @@ module fv_mark_check
     input logic                       o_hit_limit_trunc
 );
 
-  // The formal build takes one-expression properties, which simulation runs
-  // as implications.
-`ifdef FORMAL
-  `define FV_MARK_ASSERT(name, cause, result) \
-  name : assert property (@(posedge i_clk) !i_rst_n || !(cause) || (result));
-  `define FV_MARK_RULE(name, cause, result) \
-  name : assume property (@(posedge i_clk) !i_rst_n || !(cause) || (result));
-`else
-  `define FV_MARK_ASSERT(name, cause, result) \
-  name : assert property (@(posedge i_clk) disable iff (!i_rst_n) (cause) |-> (result));
-  `define FV_MARK_RULE(name, cause, result) \
-  name : assert property (@(posedge i_clk) disable iff (!i_rst_n) (cause) |-> (result));
-`endif
-  `define FV_MARK_COVER(name, cause) \
-  name : cover property (@(posedge i_clk) i_rst_n && (cause));
+  `include "fv_check_macros.svh"
 
   localparam int unsigned SLOT_CNT_W = $clog2(BEAT_SLOTS + 1);
   localparam int unsigned PENDING_W = 8;
@@ -246,30 +232,30 @@ module fv_mark_check
 
   // INPUT RULES
   // Formal proofs assume these, simulation checks them on the limit stage output.
-  `FV_MARK_RULE(r_in_order, synced_r && i_valid && !i_clear, in_step.ok)
-  `FV_MARK_RULE(r_in_limit_trunc, i_valid, (i_limit_trunc & ~end_slots(i_beat)) == '0)
+  `FV_RULE(r_in_order, synced_r && i_valid && !i_clear, in_step.ok)
+  `FV_RULE(r_in_limit_trunc, i_valid, (i_limit_trunc & ~end_slots(i_beat)) == '0)
 
   // CHECKS
-  `FV_MARK_ASSERT(a_valid_held, exp_known_r && o_valid, exp_valid_r)
-  `FV_MARK_ASSERT(a_no_overwrite, exp_known_r && accept, !exp_valid_r || fire)
-  `FV_MARK_ASSERT(a_ready_when_empty, exp_known_r && !exp_valid_r, o_ready)
-  `FV_MARK_ASSERT(a_wait_ahead, exp_known_r && exp_valid_r && !o_valid, !i_valid && exp_tail_open)
-  `FV_MARK_ASSERT(a_beat, exp_known_r && o_valid, out_plain == exp_beat_r)
-  `FV_MARK_ASSERT(a_out_order, fire, out_step.ok)
-  `FV_MARK_ASSERT(a_islast, fire, islast_ok)
-  `FV_MARK_ASSERT(a_islast_ahead, fire, islast_ahead_ok)
-  `FV_MARK_ASSERT(a_isneighbor, fire, neighbor_ok)
-  `FV_MARK_ASSERT(a_first_in_ccol, fire, first_ok)
-  `FV_MARK_ASSERT(a_retire, 1'b1, o_retire_cnt == (fire ? 3'(ends) : 3'd0))
-  `FV_MARK_ASSERT(a_limit_strobe, 1'b1, o_hit_limit_trunc == (pending_r != '0))
+  `FV_ASSERT(a_valid_held, exp_known_r && o_valid, exp_valid_r)
+  `FV_ASSERT(a_no_overwrite, exp_known_r && accept, !exp_valid_r || fire)
+  `FV_ASSERT(a_ready_when_empty, exp_known_r && !exp_valid_r, o_ready)
+  `FV_ASSERT(a_wait_ahead, exp_known_r && exp_valid_r && !o_valid, !i_valid && exp_tail_open)
+  `FV_ASSERT(a_beat, exp_known_r && o_valid, out_plain == exp_beat_r)
+  `FV_ASSERT(a_out_order, fire, out_step.ok)
+  `FV_ASSERT(a_islast, fire, islast_ok)
+  `FV_ASSERT(a_islast_ahead, fire, islast_ahead_ok)
+  `FV_ASSERT(a_isneighbor, fire, neighbor_ok)
+  `FV_ASSERT(a_first_in_ccol, fire, first_ok)
+  `FV_ASSERT(a_retire, 1'b1, o_retire_cnt == (fire ? 3'(ends) : 3'd0))
+  `FV_ASSERT(a_limit_strobe, 1'b1, o_hit_limit_trunc == (pending_r != '0))
 
   // COVERS
-  `FV_MARK_COVER(c_neighbor_next_beat,
+  `FV_COVER(c_neighbor_next_beat,
                  fire && o_beat.slot[0].isneighbor && !o_beat.slot[0].ev_start)
-  `FV_MARK_COVER(c_ccol_continues,
+  `FV_COVER(c_ccol_continues,
                  fire && o_beat.slot[BEAT_SLOTS-1].has_region && !o_beat.slot[BEAT_SLOTS-1].islast)
-  `FV_MARK_COVER(c_wait_ahead, exp_known_r && exp_valid_r && !o_valid)
-  `FV_MARK_COVER(c_limit_strobe, o_hit_limit_trunc)
+  `FV_COVER(c_wait_ahead, exp_known_r && exp_valid_r && !o_valid)
+  `FV_COVER(c_limit_strobe, o_hit_limit_trunc)
 
   function automatic logic [BEAT_SLOTS-1:0] end_slots(input sby_beat_t beat);
     for (int k = 0; k < BEAT_SLOTS; k++) begin
@@ -277,8 +263,8 @@ module fv_mark_check
     end
   endfunction
 
-  `undef FV_MARK_ASSERT
-  `undef FV_MARK_RULE
-  `undef FV_MARK_COVER
+  `undef FV_ASSERT
+  `undef FV_RULE
+  `undef FV_COVER
 
 endmodule
