@@ -115,7 +115,7 @@ testbenches.
 | Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers (5.72 sequential, 0.42 combinational, 0.45 clock), 43.1 mW at 1e-3 (30.4, 10.0, 2.26), 100 % of 1,005,790 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners | not passed: trigger manager and EoC buffer (three SRAM macros) routed with no open net and no DRC violation, positive setup and hold slack at both corners against 3.0 ns port delays (setup +2.37 and +2.70 ns slow, hold +0.20 and +0.07 ns fast), but -0.13 and -1.57 ns slow setup against the unit budgets; other units not laid out on the current RTL (see known issues) | every unit passes | `make pnr` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 11 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the hit-map encoder, stream assembler and event builder are not laid out (see known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
 
@@ -142,6 +142,30 @@ mapping of the whole block, which duplicates far more logic than a mapping
 per unit. The shared copy load of the triplicated register, the sequencer's
 unreset region data, and the narrower queue refill and slot routes of the
 builder removed about 9,000 further cells.
+
+The layouts of `make pnr`, each signed off with `syn/pnr.sh --signoff`
+against the SDC in this repository (extracted parasitics, propagated
+clocks, slacks in ns):
+
+| unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time |
+|---|---|---|---|---|---|---|---|
+| trigger manager | 14,518 | 870 | +0.19 | +0.40 | +1.24 | +0.20 | 1 h 28 |
+| EoC buffer, three SRAM macros | 12,644 | 980 | +0.48 | +0.002 | +1.95 | +0.02 | 1 h 04 |
+| ToT packer | 8,922 | 710 | +0.99 | +0.37 | +1.29 | +0.19 | 52 min |
+| column sequencer | 3,542 | 340 | +2.35 | +0.42 | +4.87 | +0.15 | 30 min |
+| registers | 3,517 | 330 | +0.15 | +0.33 | +1.34 | +0.16 | 16 min |
+| lane distributor | 1,246 | 180 | +0.64 | +0.28 | +0.85 | +0.20 | 14 min |
+| block splitter | 866 | 140 | +5.57 | +0.29 | +5.83 | +0.17 | 24 min |
+| lane framer | 774 | 160 | +0.50 | +0.27 | +0.80 | +0.20 | 7 min |
+| command decoder | 298 | 130 | +1.50 | +0.50 | +2.40 | +0.16 | 3 min |
+| power controller | 151 | 130 | +0.83 | +0.45 | +0.94 | +0.48 | 3 min |
+| skid buffer | 42 | 130 | +1.01 | +0.50 | +1.79 | +0.19 | 7 min |
+
+Every unit in the table is routed with no unrouted net, no open net in the
+extracted parasitics and no router DRC violation. The EoC buffer's macros
+sit in a 40 um halo and join VDD!, VDDARRAY! and VSS! from Metal4 by Metal5
+stripes. The trigger manager is laid out at 0.30 core utilization and 0.42
+placement density, which removed its earlier router congestion.
 
 Timing composes as follows. Each unit is timed alone against one SDC, in
 which a port's budget is the time the unit's own logic may use on it. For
@@ -186,28 +210,20 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass. The trigger manager (16,230 cells, 940 um
-  core) and the EoC buffer (11,499 cells and three SRAM macros with a 40 um
-  halo, 970 um core, VDD!, VDDARRAY! and VSS! joined to the grid) were laid
-  out on the RTL before this release's changes to them. Both route with no
-  open net and no router DRC violation, and meet setup and hold at the slow
-  and fast corners with 3.0 ns on every port. Re-timed with the unit
-  budgets of `syn/constraint.sdc` (`syn/pnr.sh --signoff`), the trigger
-  manager misses setup by 0.13 ns on `o_seu_corrected` (now registered in
-  the RTL, not laid out) and the EoC buffer by 1.57 ns on `o_free_slots`,
-  `o_clk_req` and `o_ent`, because the unit's own clock latency after clock
-  tree synthesis counts against its output budgets. The trigger manager's
-  earlier router congestion is gone at 0.30 core utilization and 0.42
-  placement density. The ToT packer and hit-map encoder layouts were started
-  and stopped before they finished. The column sequencer, registers, lane
-  distributor, stream assembler and event builder were not laid out, and the
-  command decoder, lane framer, block splitter, power controller and skid
-  buffer passed in an earlier layout on older RTL with 3.0 ns port delays
-  and have not been re-signed with the budgets. The full event builder
-  synthesizes to 173,971 cells in the layout flow, so `make pnr` lays it out
-  at two column groups (`event_builder_reduced`, `NUM_GROUPS` = 2, about
-  25,000 cells in a generic synthesis); that layout has not run. The flow's
-  antenna repair after detailed route took 15 to 20 minutes per pass here.
+- Layout. `make pnr` does not pass. Three units have no finished layout.
+  The hit-map encoder (5,265 cells in `make synth`) was started last and
+  had not finished when these results were taken. The stream assembler
+  (39,437 cells) was started and stopped in detailed routing, to free the
+  machine. The full event builder synthesizes to 173,971 cells in the layout
+  flow, so `make pnr` lays it out at two column groups
+  (`event_builder_reduced`, `NUM_GROUPS` = 2), and that layout has not run.
+  Detailed routing on this machine took 30 minutes to 1.5 hours for units
+  of 3,500 to 15,000 cells, most of it in the first router passes.
+- The EoC buffer's layout meets hold at the slow corner by only 0.002 ns.
+- The layouts were taken on RTL that differs from this release only in
+  simulation-only assertion sections (the command decoder's and the TMR
+  register's checkers); the synthesized logic of every laid-out unit is the
+  same.
 - Whole-block timing is before placement, with zero wire length and an
   ideal clock (no clock tree, no gating-cell delay), so placement will use
   part of the +3.71 ns. The figure `make synth` prints before buffering is
