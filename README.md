@@ -220,15 +220,15 @@ or a weakness found, with its reason. No test is in
   Detailed routing on this machine took 30 minutes to 1.5 hours for units
   of 3,500 to 15,000 cells, most of it in the first router passes.
 - The EoC buffer's layout meets hold at the slow corner by only 0.002 ns.
-- The layouts were taken on RTL that differs from this release only in
-  simulation-only assertion sections (the command decoder's and the TMR
-  register's checkers); the synthesized logic of every laid-out unit is the
-  same.
+- Some layouts were taken on earlier commits. Their RTL differs from the
+  current RTL only in the simulation-only assertion sections of the command
+  decoder and the TMR register, so the synthesized logic of every laid-out
+  unit is the same.
 - Whole-block timing is before placement, with zero wire length and an
   ideal clock (no clock tree, no gating-cell delay), so placement will use
   part of the +3.71 ns. The figure `make synth` prints before buffering is
   not a timing result. The cell count depends on how ABC is split (535,256
-  cells flat, 285,904 one unit at a time).
+  cells flat, 290,975 one unit at a time).
 - Unit timing is before placement, without wire load or clock latency, and
   times data pins only. In layout a unit's own clock latency counts against
   its outputs, and the reset input is timed too. The 1.0 ns wire margin
