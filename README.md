@@ -106,8 +106,8 @@ testbenches.
 | Line and branch coverage of the RTL (Verilator's points) | 99.9 % (344 of 344 lines, 401 of 402 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
 | Test plan cover points | 369 of 369 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
-| Formal checks | 24 of 24 tasks pass (7 unbounded proofs, 9 bounded at depth 6 to 16, 8 covers) | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 21.2 minutes on 6 of the 8 cores (`taskset -c 0-5`) and 40.2 minutes on 2 cores (`taskset -c 6,7`), the two runs side by side with a layout on the same machine; 126 passed, 0 failed in each | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| Formal checks | 29 of 29 tasks pass (9 unbounded proofs, 10 bounded at depth 4 to 16, 10 covers) | all pass | `make formal` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 14.9 minutes on the 8 cores beside a layout using 4 of them (lint 12 s, elab 14 s, test 478 s, mutants 271 s, formal 96 s, coverage 23 s); 142 passed, 0 failed. Two cores took 40.2 minutes for the earlier set of 126 checks and have not been timed with the current set | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 290,975 cells, 27,943 flops, 6.33 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,811 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
