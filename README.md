@@ -115,7 +115,7 @@ testbenches.
 | Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers (5.72 sequential, 0.42 combinational, 0.45 clock), 43.1 mW at 1e-3 (30.4, 10.0, 2.26), 100 % of 1,005,790 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 11 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the hit-map encoder, stream assembler and event builder are not laid out (see known issues) | every unit passes | `make pnr` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 12 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the stream assembler and event builder are not laid out (see known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
 
@@ -152,6 +152,7 @@ clocks, slacks in ns):
 | trigger manager | 14,518 | 870 | +0.19 | +0.40 | +1.24 | +0.20 | 1 h 28 |
 | EoC buffer, three SRAM macros | 12,644 | 980 | +0.48 | +0.002 | +1.95 | +0.02 | 1 h 04 |
 | ToT packer | 8,922 | 710 | +0.99 | +0.37 | +1.29 | +0.19 | 52 min |
+| hit-map encoder | 8,558 | 710 | +2.78 | +0.28 | +3.30 | +0.19 | 56 min |
 | column sequencer | 3,542 | 340 | +2.35 | +0.42 | +4.87 | +0.15 | 30 min |
 | registers | 3,517 | 330 | +0.15 | +0.33 | +1.34 | +0.16 | 16 min |
 | lane distributor | 1,246 | 180 | +0.64 | +0.28 | +0.85 | +0.20 | 14 min |
@@ -210,9 +211,8 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass. Three units have no finished layout.
-  The hit-map encoder (5,265 cells in `make synth`) was started last and
-  had not finished when these results were taken. The stream assembler
+- Layout. `make pnr` does not pass. Two units have no finished layout.
+  The stream assembler
   (39,437 cells) was started and stopped in detailed routing, to free the
   machine. The full event builder synthesizes to 173,971 cells in the layout
   flow, so `make pnr` lays it out at two column groups
