@@ -2,11 +2,13 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second time later by reading the plan and
-the requirements. Each finding below was worked as a concrete case. The table
-gives the case, its severity, the fix now in the design, and the test or run
-that covers it. Test names are those of ``make test`` (``top_`` tests in
-``dv/tests/top_tests.txt``, ``unit_`` tests under ``dv/unit``).
+requirements and the plan (findings 1 to 10), and a second time later by
+reading the plan and the requirements (findings 11 to 15). Each finding below
+was worked as a concrete case. The table gives the case, its severity, the
+fix now in the design, and the test or run that covers it. Test names are
+those of ``make test`` (``top_`` tests in ``dv/tests/top_tests.txt``,
+``unit_`` tests under ``dv/unit``). A formal task is named by its directory
+under ``dv/formal`` and its task in the ``.sby`` file.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +27,11 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
      - high
      - The EoC buffer publishes the committed pointer, and rows carry the
        ITAG with its lap bit. The builder uses only that pointer.
-     - ``top_last_column_hit``; EoC assertion that entry ITAGs never go
-       backwards
+     - ``top_last_column_hit`` (one hit in the last column of each group on
+       an idle chip, then a second trigger). The EoC buffer's assertions
+       ``a_head_order`` and ``a_view_order`` check that entry ITAGs never go
+       backwards, and the event select's ``a_head_not_stale`` checks that a
+       head entry is never older than the builder's head.
    * - 2
      - One event per stream, or a hit-limit or format write while a backlog
        waits. The last beat of a stream carries the next stream's tag, and
@@ -34,15 +39,21 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
      - high
      - Admission in the builder decides stream membership and takes the
        configuration snapshot. A beat never holds two streams.
-     - ``unit_event_builder``; ``top_backlog_n``
+     - ``top_format_backlog`` (one event per stream, with FORMAT and
+       HIT_LIMIT written while 32 triggers wait, changing the hit-map mode,
+       the chip-ID enable and the chip ID), ``top_format_snapshot``,
+       ``top_backlog_n`` and ``unit_event_builder``. Every stream is checked
+       bit for bit.
    * - 3
      - Four lanes to one with a backlog and serializer stalls. Lanes 1 to 3
        go down while they still hold a block, which never leaves.
      - high (hang)
      - A lane goes down only after its framer is empty and its last block
        was accepted.
-     - ``top_lane_change`` (4 to 1 and 1 to 4 with a backlog and serializer
-       stalls); formal ``lane_distributor/prove`` (power-down only when empty)
+     - ``top_lane_change`` (4 to 1 and 1 to 4 with 60 triggers sent behind
+       held serializers, and serializer stalls),
+       ``top_readback_lane_change`` and the formal task
+       ``lane_distributor/prove`` (power-down only when empty)
    * - 4
      - Six columns read one after another, each costing a full column
        latency.
@@ -50,20 +61,25 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
      - All six columns are probed at once, only columns with hits are read,
        and the next read goes out on the current column's last beat.
      - ``top_empty_event`` (latency at most 64 cycles, one and four lanes)
+       and ``top_probe_overlap`` (status answers of the next probe during
+       reads). The readout pace at 1e-3 is not measured on its own.
    * - 5
      - At 1e-6 and full trigger rate every trigger wakes each group branch
        for the whole column walk, about 16 to 18 % of flops enabled.
      - medium
      - The EoC datapath has its own branch, woken only by writes, reads and
        prefetch fills. The builder wakes from the committed pointers.
-     - ``top_power_low_occ`` (clock-enabled flops at 1e-6 and 1 MHz triggers)
+     - ``top_power_low_occ`` and ``top_power_low_occ_four_lanes``
+       (clock-enabled flops at 1e-6 and 1 MHz triggers)
    * - 6
-     - Four lanes, 1e-3, binary-tree mode: two regions per cycle give about
+     - Four lanes, 1e-3, binary-tree mode. Two regions per cycle give about
        56 bits per cycle, with no margin.
      - medium
      - Builder, encoder, packer and assembler carry four regions per cycle.
-     - ``top_utilization`` in both hit-map modes; ``unit_event_builder``
-       reports regions per cycle
+     - ``top_utilization`` in both hit-map modes, ``top_encoder_rate``
+       (encoder rate when the lanes do not limit) and ``unit_event_builder``
+       (regions per cycle). Single-size workloads are not reported beside
+       the utilization figure.
    * - 7
      - A column stalls past the timeout. The columns after it keep their
        marks and return old regions into the next use of the ITAG. A reset
@@ -72,36 +88,46 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
      - A timeout aborts only the stalled column and the group goes on with
        the others. Bus ITAGs carry the lap bit. The matrix clear is held
        during reset.
-     - ``top_col_stall``; ``top_reset_mid_traffic``; matrix model assertion
-       that no mark exists for an ITAG when it is allocated
+     - ``top_col_stall`` (a beat stall and a status stall past the timeout,
+       with 140 triggers between them) and ``top_reset_mid_traffic`` (then
+       140 triggers, past a full lap of ITAGLs). The matrix model fails a
+       test when an ITAGL is allocated while a column still holds marks of
+       its last use.
    * - 8
      - A clear with triggers waiting. Their tags never appear in any stream.
      - high
      - Every trigger in flight at a clear leaves as an empty truncated event,
        in order, retired through the builder.
-     - ``top_clear_mid``
+     - ``top_clear_mid`` (40 triggers in flight, then clears at 16 delays
+       into a long readout), ``top_clear_meets`` and ``top_clear_table_full``
+       (64 in flight). Which units were busy at each clear is not recorded.
+       The cover point ``clears_cg`` tells only a busy chip from a quiet one.
    * - 9
      - The SRAM clock-to-output is about 5.3 ns. With two prefetch rows a
        segment that starts on a half row loses a cycle.
      - medium
      - The macro output is registered and the prefetch holds three rows.
-     - ``unit_eoc_buffer`` (odd-length segments at one row per cycle)
+     - ``unit_eoc_buffer`` (odd-length segments at one row per cycle, also
+       with concurrent writes) and ``make unit-timing`` (the EoC buffer timed
+       with the SRAM's slow-corner Liberty)
    * - 10
      - A 2-bit header on each block every four cycles is 1.32 Gb/s, not 1.28.
      - low
      - Data or control is a sideband bit, and a lane carries 64 bits every
        four cycles.
-     - Lane ports in the interface specification; serializer model checks one
-       block per four cycles on every top test
+     - The lane ports of the interface specification. In every top test the
+       serializer model gives ready at most once every four cycles and fails
+       an active lane that presents no block or changes a block before it is
+       taken.
    * - 11
      - The three copies of a protected bit load the same value, so the
        synthesizer may merge them into one flop and the voter into a wire.
      - high
      - Each copy is its own module, kept with ``keep_hierarchy`` and ``keep``.
-     - ``make synth`` counts three flops per protected bit in the netlist;
-       ``top_upsets`` and formal ``tmr_reg/prove`` check the vote and the
-       rewrite in RTL; ``make netlist-sim`` runs ``top_upsets`` on the
-       synthesized netlist
+     - ``make synth`` counts three flops per protected bit in the netlist.
+       ``top_upsets`` and the formal task ``tmr_reg/prove`` check the vote
+       and the rewrite in RTL, and ``make netlist-sim`` runs ``top_upsets``
+       on the synthesized netlist.
    * - 12
      - A segment longer than the three-row prefetch never commits if the
        pointer waits for its last row to be readable, so the builder hangs.
@@ -109,8 +135,8 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
      - The pointer passes an ITAG once its segment is wholly stored. The
        builder takes a committed segment as empty only when the buffer is
        empty or its first entry has a later ITAG, and otherwise waits.
-     - ``unit_eoc_buffer`` (long segments); ``top_random_occ`` at 1e-2;
-       formal ``eoc_buffer/bmc`` (the builder's decision rule)
+     - ``unit_eoc_buffer`` (long segments), ``top_random_occ`` at 1e-2 and
+       the formal task ``eoc_buffer/bmc`` (the builder's decision rule)
    * - 13
      - Status answers of an overlapped probe collide with region beats on one
        column bus, so good hits are aborted or dropped.
@@ -124,7 +150,7 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
      - high
      - The builder sends the region it already holds for that ccol with
        islast set, then the marker.
-     - ``unit_event_builder`` (clear in mid-ccol); ``top_clear_mid``
+     - ``unit_event_builder`` (clear in mid-ccol) and ``top_clear_mid``
    * - 15
      - The scoreboard takes truncation and the stream partition from the
        design, so an avoidable hit loss or an events-per-stream setting that
@@ -133,4 +159,5 @@ that covers it. Test names are those of ``make test`` (``top_`` tests in
      - The scoreboard fails any marker without a cause predicted from the
        stimulus, checks that no stream exceeds N, and directed tests with a
        completed backlog require exactly N events per stream.
-     - every top test (scoreboard); ``top_backlog_n``
+     - The scoreboard of every top test, ``top_backlog_n`` and
+       ``top_backlog_n_sweep``
