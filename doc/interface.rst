@@ -56,7 +56,8 @@ Top-level ports
    * - ``o_mat_trig``
      - out
      - 1
-     - one-cycle strobe: mark the hits of this trigger with ``o_mat_trig_itag``
+     - one-cycle strobe that marks the hits of this trigger with
+       ``o_mat_trig_itag``
    * - ``o_mat_trig_itag``
      - out
      - 7
@@ -64,7 +65,7 @@ Top-level ports
    * - ``o_mat_clear``
      - out
      - 1
-     - drop every mark and every pending answer; held high during reset
+     - drop every mark and every pending answer, held high during reset
    * - ``o_col_probe[g]``
      - out
      - 8 x 1
@@ -209,13 +210,13 @@ The block holds up to 64 triggers in flight. ITAGs are handed out in a ring
 in trigger order, starting at ITAGL 0 after reset, and retired in the same
 order once the event has left the event builder. A trigger whose last symbol
 is in cycle t is decided in cycle t + 1, against the triggers in flight in
-that cycle. A trigger that arrives with
-64 in flight is refused: ``TRIG_REFUSED`` counts it, no strobe is given and
-it produces no event. A retirement in the same cycle does not rescue it. Every
-accepted trigger produces exactly one event, in trigger order. ``TRIG_ACCEPTED``
-counts accepted triggers and ``IN_FLIGHT`` gives the number in flight.
-``IN_FLIGHT`` follows a strobe or a retirement within three cycles, and a
-read that samples inside that window may see either value.
+that cycle. A trigger that arrives with 64 in flight is refused.
+``TRIG_REFUSED`` counts it, no strobe is given and it produces no event. A
+retirement in the same cycle does not rescue it. Every accepted trigger
+produces exactly one event, in trigger order. ``TRIG_ACCEPTED`` counts
+accepted triggers and ``IN_FLIGHT`` gives the number in flight. ``IN_FLIGHT``
+follows a strobe or a retirement within three cycles, and a read that samples
+inside that window may see either value.
 
 Column bus
 ----------
@@ -282,8 +283,8 @@ Each lane presents one 64-bit block and a sideband bit ``o_lane_ctrl``
 (0 data, 1 control). A block is transferred in a cycle with ``o_lane_valid``
 and ``i_lane_ready`` both high. The serializer raises ``i_lane_ready`` at most
 once every four cycles (1.28 Gb/s), and may hold it low longer. An active
-lane always presents a block: a data or control block when it has one, an
-idle block otherwise. An idle block is never counted in the deal.
+lane always presents a block, which is an idle block when it has no data or
+control block. An idle block is never counted in the deal.
 
 Lane count. ``LANES`` selects 1, 2 or 4 active lanes (lanes 0, 0 to 1, or 0
 to 3). Data blocks and register read-back blocks form one sequence, dealt in
@@ -416,11 +417,11 @@ Blocks
 
 A stream is cut into 64-bit blocks. Bit 63 is New Stream (NS): 1 on the
 stream's first block and 0 on every other. With chip ID enabled, bits 62:61
-carry the chip ID and each block carries 61 payload bits in bits 60:0;
-otherwise 63 payload bits in bits 62:0. The payload is copied in stream
-order, its first bit in the highest payload bit. The last block is padded
-with zeros. A stream that ends exactly on a payload boundary has no padding
-and no extra block.
+carry the chip ID and each block carries 61 payload bits in bits 60:0.
+Without chip ID, a block carries 63 payload bits in bits 62:0. The payload is
+copied in stream order, its first bit in the highest payload bit. The last
+block is padded with zeros. A stream that ends exactly on a payload boundary
+has no padding and no extra block.
 
 Registers
 ---------
@@ -429,9 +430,9 @@ Addresses are 8 bits and data 16 bits. Configuration registers are
 triplicated and voted. For a numeric register the whole 16-bit word written
 is compared with the legal range, and a value outside it stores the nearest
 legal value (0x0101 written to EVENTS_PER_STREAM stores 16, and any value
-above 2 written to LANES stores 2). Bits outside the fields of FORMAT and POWER are ignored.
-Read-back shows the stored value. Reads of an
-unmapped address return 0. Writes to an unmapped or read-only address are
+above 2 written to LANES stores 2). Bits outside the fields of FORMAT and
+POWER are ignored. Read-back shows the stored value. Reads of an unmapped
+address return 0. Writes to an unmapped or read-only address are
 ignored. Counters are 16 bits, saturate at ``16'hFFFF`` and are cleared by a
 write of any value. The C header ``sw/sby_regs.h`` carries the same map.
 
@@ -554,14 +555,14 @@ Timing of register access:
   last symbol, and the queue's fullness is judged in the cycle after the last
   symbol.
 * A counter write and an increment in the same cycle leave the counter at
-  zero: the write wins and that increment is lost.
+  zero. The write wins and that increment is lost.
 * A counter counts its cause within three cycles of the cause at the ports.
   The exact cycle is not specified.
 * The event builder takes a snapshot of FORMAT, LANES, EVENTS_PER_STREAM and
   HIT_LIMIT when it admits the first event of a stream. A write therefore
   takes effect at the first stream admitted after it, and never splits a
   stream. COL_TIMEOUT, EOC_WATERMARK, SERVICE_PERIOD and POWER take effect
-  at once: from the cycle after the write is applied, a wait already in
+  at once. From the cycle after the write is applied, a wait already in
   progress (a column timer, a read waiting for free slots, read-back blocks
   waiting behind data) is compared with the new value. The count of data
   blocks since the last read-back block is kept across a SERVICE_PERIOD
@@ -635,7 +636,7 @@ accepted before the clear still produces exactly one event, in order:
   follows it in the same ccol, which it already holds, with islast set, so
   that the stream stays decodable. Only the regions behind it are dropped.
 * Every other trigger in flight at the clear leaves as an empty truncated
-  event: its tag and the marker.
+  event (its tag and the marker).
 
 Triggers accepted after the clear are read out normally. A clear does not
 touch the read-back queue, so every read decoded before it still gets its
@@ -653,8 +654,8 @@ acted on. ``o_mat_clear`` is high in every cycle with ``i_rst_n`` low.
 After reset the decoder is unlocked, no trigger is in flight, the registers
 hold their reset values, lane 0 is active and presents idle blocks from the
 first cycle after reset, and lanes 1 to 3 are powered down. A command whose
-symbols straddle the end of reset is not decoded: the decoder needs sync
-first.
+symbols straddle the end of reset is not decoded, because the decoder needs
+sync first.
 
 Where requests meet
 -------------------
@@ -686,6 +687,14 @@ Where requests meet
        exactly the reads that get no read-back block
    * - register write during a stream
      - takes effect at the next stream admitted
+   * - write of COL_TIMEOUT, EOC_WATERMARK or SERVICE_PERIOD while a wait
+       that uses it is in progress
+     - the wait uses the new value, as given under "Timing of register
+       access"
+   * - read of ``IN_FLIGHT`` near a trigger strobe or a retirement
+     - either value, as given under "Triggers and ITAGs"
+   * - clear with read-back blocks queued
+     - the clear does not touch the read-back queue, as given under "Clear"
    * - lane-count change with blocks queued
      - the queued blocks of the old format leave on their lanes first, then
        markers, then the new deal from lane 0
