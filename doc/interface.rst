@@ -353,8 +353,8 @@ Per event:
 
    * ccol, 6 bits (1 to 48), only on the first region of a ccol in the event;
    * islast, 1 bit, set on the last region of its ccol in the event;
-   * isneighbor, 1 bit, set exactly when the qrow is the previous region's qrow + 1 in
-     the same ccol (never on the first region of a ccol);
+   * isneighbor, 1 bit, set exactly when the qrow is the previous region's
+     qrow + 1 in the same ccol (never on the first region of a ccol);
    * qrow, 8 bits, omitted when isneighbor is set;
    * the hit map, plain (16 bits) or binary tree (4 to 30 bits);
    * the ToT of every hit pixel, 4 bits each, small pixel indices first,
