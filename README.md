@@ -9,15 +9,23 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
 
 ```
  i_cmd ─► cmd_decoder ─► trigger_mgr ──(ITAG)──► matrix strobe, 8 x col_seq
-                │              ▲ retire
-                ▼              │
-              regs ◄───────────┼──────────── read-back ─────────────────┐
-                               │                                        │
- 48 column buses ─► 8 x col_seq ─► 8 x eoc_buffer (SRAM) ─► event_builder
-                                                               │        │
-     hitmap_encoder ─► tot_packer ─► stream_assembler ─► block_splitter │
-                                                               │        │
-                    lanes 0..3 ◄─ 4 x lane_framer ◄─ lane_distributor ◄─┘
+               │              ▲ retire
+               ▼              │
+             regs             │        48 column buses
+               │              │               │
+               │              │               ▼
+               │              │         8 x col_seq ─► 8 x eoc_buffer (SRAM)
+               │              │                              │
+               │              └──────── event_builder ◄──────┘
+               │                             │
+               │   hitmap_encoder ◄──────────┘
+               │        │
+               │        ▼
+               │   tot_packer ─► stream_assembler ─► block_splitter
+               │                                          │
+               └─ read-back ──────────► lane_distributor ◄┘
+                                              │
+                          lanes 0..3 ◄─ 4 x lane_framer
  power_ctrl: one clock gate per branch (27 branches)
 ```
 
@@ -190,10 +198,12 @@ The formal checks, with their kind, size and depth:
 | EoC buffer | `deep_order` and `deep_rest` bounded at depth 11, past the SRAM round trip (step 10); `overflow` and `overflow_no_trunc` bounded at depth 14 and 16, with real drops; covers at depth 12 and 14 | 4 rows, 2 flag rows, 1 prefetch row |
 | event builder | `queue` unbounded (k-induction, depth 3): arrival order, each entry leaves once, held count | one full-size queue |
 | event builder | `order` bounded at depth 9: regions in ccol and qrow order within an event, events in ITAG order, nothing after a stream end in a beat; `once` bounded at depth 9: a chosen entry leaves at most once and before its event ends; `progress` bounded at depth 14: with the output ready and the next event complete, the output is empty at most 2 cycles in a row; `cover` at depth 9 | select with 2 groups |
-| event builder, hit-limit stage | `limit` unbounded (k-induction, depth 3) against a reference with a per-event hit counter: dropped regions, truncation flag, strobe, handshake, no beat with two streams; `limit_wide` bounded at depth 4 for every 16-bit limit; `limit_cover` at depth 5 | hit limits 0 to 31 in the proof, no clear |
-| event builder, mark stage | `mark` unbounded (k-induction, depth 3): islast and isneighbor against a reference with the previous surviving region, across beats; `mark_cover` at depth 5 | no clear |
+| event builder, hit-limit stage | `limit` unbounded (k-induction, depth 3) against a reference with a per-event hit counter: dropped regions, truncation flags, configuration snapshot, handshake, no beat with two streams; `limit_wide` bounded at depth 4 for every 16-bit limit; `limit_cover` at depth 5 | hit limits 0 to 31 in the proof, no clear |
+| event builder, mark stage | `mark` unbounded (k-induction, depth 3): islast, isneighbor and first in ccol against a reference with the previous surviving region, across beats, the retire count and the hit-limit strobe; `mark_cover` at depth 5 | no clear |
 
-Every formal property also runs as a concurrent assertion in simulation.
+Every formal property except the event queue's order, single-delivery and
+count checks also runs as a concurrent assertion in simulation. Those three
+number the entries through a field that only the formal harness writes.
 Those of the trigger manager, TMR register and EoC buffer are written in the
 assertion section of each module. The command decoder's and the event
 select's are kept once, in `sby_cmd_decoder_check` and
