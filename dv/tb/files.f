@@ -10,6 +10,7 @@ dv/formal/lane_distributor/fv_lane_distributor_check.sv
 dv/tb/sby_tb_bind_lane_distributor.sv
 +incdir+dv/formal/event_limit
 dv/formal/event_limit/fv_beat_rules_pkg.sv
+dv/formal/event_limit/fv_input_order.sv
 dv/formal/event_limit/fv_limit_check.sv
 dv/formal/event_limit/fv_mark_check.sv
 dv/tb/sby_tb_limit_bind.sv

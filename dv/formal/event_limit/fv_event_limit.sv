@@ -1,6 +1,7 @@
 // Formal harness of the hit-limit stage against its reference checker.
 module fv_event_limit
   import sby_pkg::*;
+  import fv_beat_rules_pkg::*;
 #(
     parameter int unsigned LIMIT_BITS = 5,  // hit limits driven, 0 to 2**LIMIT_BITS-1
     parameter int unsigned PIXELS = 16  // hit map bits that may be set
@@ -97,11 +98,13 @@ module fv_event_limit
 
   // INDUCTION LEMMAS
   // The stage keeps the open event's headroom, the checker its kept hits.
+  fv_order_t received;
   logic in_event;
   logic limit_on;
   logic [HIT_LIMIT_W:0] headroom_left;
 
-  assign in_event = u_check.order_r.in_event;
+  assign received = u_check.u_input_order.order_r;
+  assign in_event = received.in_event;
   assign limit_on = u_check.limit_r != '0;
   assign headroom_left = {1'b0, u_check.limit_r} - u_check.used_r;
 
@@ -115,12 +118,13 @@ module fv_event_limit
   l_no_limit :
   assert property (@(posedge i_clk) first_r || limit_on || !u_check.dropping_r);
   l_synced :
-  assert property (@(posedge i_clk) first_r || (u_check.synced_r && !u_check.unlimited_r));
+  assert property (@(posedge i_clk) first_r ||
+      (u_check.u_input_order.synced_r && !u_check.unlimited_r));
   l_order :
   assert property (@(posedge i_clk) first_r ||
-      ((!u_check.order_r.in_event || u_check.order_r.stream_open) &&
-       (!u_check.order_r.have_region || u_check.order_r.in_event) &&
-       (!u_check.order_r.ccol_closed || u_check.order_r.have_region)));
+      ((!received.in_event || received.stream_open) &&
+       (!received.have_region || received.in_event) &&
+       (!received.ccol_closed || received.have_region)));
   l_stage_valid :
   assert property (@(posedge i_clk) first_r || (u_limit.valid_r == u_check.exp_valid_r));
 

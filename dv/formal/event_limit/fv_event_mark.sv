@@ -97,17 +97,19 @@ module fv_event_mark
 
   // INDUCTION LEMMAS
   // The checker's sent order and delay line against the stage's own state.
+  fv_order_t received;
   fv_order_t sent;
   fv_step_t  held_step;
   sby_slot_t held_first;
 
+  assign received = u_check.u_input_order.order_r;
   assign sent = u_check.out_order_r;
   assign held_step = beat_step(sent, u_check.exp_beat_r, u_check.exp_seg_last_r, 1'b1, 1'b1);
   assign held_first = u_check.exp_beat_r.slot[0];
 
   l_known :
-  assert property (@(posedge i_clk) first_r || (u_check.exp_known_r && u_check.synced_r &&
-      !u_mark.force_last_r));
+  assert property (@(posedge i_clk) first_r || (u_check.exp_known_r &&
+      u_check.u_input_order.synced_r && !u_mark.force_last_r));
   l_held :
   assert property (@(posedge i_clk) first_r || ((u_mark.valid_r == u_check.exp_valid_r) &&
       (!u_mark.valid_r || ((u_mark.beat_r == u_check.exp_beat_r) &&
@@ -115,7 +117,7 @@ module fv_event_mark
        (u_mark.limit_trunc_r == u_check.exp_limit_trunc_r)))));
   l_held_order :
   assert property (@(posedge i_clk) first_r || (u_check.exp_valid_r ?
-      (held_step.ok && (u_check.order_r == held_step.next)) : (u_check.order_r == sent)));
+      (held_step.ok && (received == held_step.next)) : (received == sent)));
   l_sent :
   assert property (@(posedge i_clk) first_r || ((u_mark.in_event_r == sent.in_event) &&
       (u_mark.stream_open_r == sent.stream_open) && (u_mark.prev_valid_r == sent.have_region) &&

@@ -34,23 +34,30 @@ module fv_limit_check
   assign fire   = o_valid && i_ready;
 
   // INPUT ORDER
-  fv_order_t order_r;
-  logic synced_r;  // order known, false from a clear to the next event start at slot 0
-  fv_order_t resync;
-  fv_step_t in_step;
-  fv_step_t resync_step;
+  fv_order_t order;
+  logic synced;
+  logic order_ok;
   logic [BEAT_SLOTS-1:0] region_slots;
 
+  fv_input_order #(
+      .IDLE_ZERO(1'b0)
+  ) u_input_order (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (i_clear),
+      .i_accept  (accept),
+      .i_beat    (i_beat),
+      .i_seg_last(i_seg_last),
+      .o_order   (order),
+      .o_synced  (synced),
+      .o_step_ok (order_ok)
+  );
+
   always_comb begin
-    resync = '0;
-    resync.stream_open = !i_beat.slot[0].first_in_stream;
     for (int k = 0; k < BEAT_SLOTS; k++) begin
       region_slots[k] = i_beat.slot[k].valid && i_beat.slot[k].has_region;
     end
   end
-
-  assign in_step = beat_step(order_r, i_beat, i_seg_last, 1'b1, 1'b0);
-  assign resync_step = beat_step(resync, i_beat, i_seg_last, 1'b1, 1'b0);
 
   // REFERENCE
   logic [HIT_LIMIT_W-1:0] limit_r;  // limit of the open event
@@ -156,25 +163,16 @@ module fv_limit_check
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      order_r <= '0;
-      synced_r <= 1'b1;
       limit_r <= '0;
       used_r <= '0;
       dropping_r <= 1'b0;
       unlimited_r <= 1'b0;
       exp_valid_r <= 1'b0;
     end else if (i_clear) begin
-      synced_r <= 1'b0;
-      dropping_r <= 1'b0;
+      dropping_r  <= 1'b0;
       unlimited_r <= 1'b1;
       exp_valid_r <= 1'b0;
     end else if (accept) begin
-      if (synced_r) begin
-        order_r <= in_step.next;
-      end else if (i_beat.slot[0].ev_start) begin
-        order_r  <= resync_step.next;
-        synced_r <= 1'b1;
-      end
       limit_r <= limit;
       used_r <= used;
       dropping_r <= dropping;
@@ -215,9 +213,9 @@ module fv_limit_check
 
   // INPUT RULES
   // Formal proofs assume these, simulation checks them on the select output.
-  `FV_RULE(r_in_order, synced_r && i_valid && !i_clear, in_step.ok)
+  `FV_RULE(r_in_order, synced && i_valid && !i_clear, order_ok)
   `FV_RULE(r_in_seg_last, i_valid, (i_seg_last & ~region_slots) == '0)
-  `FV_RULE(r_in_limit_held, synced_r && i_valid && order_r.in_event, i_hit_limit == limit_r)
+  `FV_RULE(r_in_limit_held, synced && i_valid && order.in_event, i_hit_limit == limit_r)
   `FV_RULE(r_in_cleared_event, unlimited_r && i_valid && !i_clear, !region_before_start)
 
   // CHECKS

@@ -30,19 +30,22 @@ module fv_mark_check
   assign fire   = o_valid && i_ready;
 
   // INPUT ORDER
-  fv_order_t order_r;
-  logic synced_r;  // order known, false from a clear to the next event start at slot 0
-  fv_order_t resync;
-  fv_step_t in_step;
-  fv_step_t resync_step;
+  logic synced;
+  logic order_ok;
 
-  always_comb begin
-    resync = '0;
-    resync.stream_open = !i_beat.slot[0].first_in_stream;
-  end
-
-  assign in_step = beat_step(order_r, i_beat, i_seg_last, 1'b1, 1'b1);
-  assign resync_step = beat_step(resync, i_beat, i_seg_last, 1'b1, 1'b1);
+  fv_input_order #(
+      .IDLE_ZERO(1'b1)
+  ) u_input_order (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (i_clear),
+      .i_accept  (accept),
+      .i_beat    (i_beat),
+      .i_seg_last(i_seg_last),
+      .o_order   (),
+      .o_synced  (synced),
+      .o_step_ok (order_ok)
+  );
 
   // ONE-BEAT DELAY LINE
   // A clear may leave the stage holding a region of its own, so the held
@@ -189,8 +192,6 @@ module fv_mark_check
   // STATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      order_r <= '0;
-      synced_r <= 1'b1;
       exp_known_r <= 1'b1;
       exp_valid_r <= 1'b0;
       out_order_r <= '0;
@@ -204,15 +205,8 @@ module fv_mark_check
       end
 
       if (i_clear) begin
-        synced_r <= 1'b0;
         exp_known_r <= 1'b0;
       end else if (accept) begin
-        if (synced_r) begin
-          order_r <= in_step.next;
-        end else if (i_beat.slot[0].ev_start) begin
-          order_r  <= resync_step.next;
-          synced_r <= 1'b1;
-        end
         exp_known_r <= 1'b1;
         exp_valid_r <= 1'b1;
       end else if (fire) begin
@@ -232,7 +226,7 @@ module fv_mark_check
 
   // INPUT RULES
   // Formal proofs assume these, simulation checks them on the limit stage output.
-  `FV_RULE(r_in_order, synced_r && i_valid && !i_clear, in_step.ok)
+  `FV_RULE(r_in_order, synced && i_valid && !i_clear, order_ok)
   `FV_RULE(r_in_limit_trunc, i_valid, (i_limit_trunc & ~end_slots(i_beat)) == '0)
 
   // CHECKS
@@ -250,10 +244,9 @@ module fv_mark_check
   `FV_ASSERT(a_limit_strobe, 1'b1, o_hit_limit_trunc == (pending_r != '0))
 
   // COVERS
-  `FV_COVER(c_neighbor_next_beat,
-                 fire && o_beat.slot[0].isneighbor && !o_beat.slot[0].ev_start)
+  `FV_COVER(c_neighbor_next_beat, fire && o_beat.slot[0].isneighbor && !o_beat.slot[0].ev_start)
   `FV_COVER(c_ccol_continues,
-                 fire && o_beat.slot[BEAT_SLOTS-1].has_region && !o_beat.slot[BEAT_SLOTS-1].islast)
+            fire && o_beat.slot[BEAT_SLOTS-1].has_region && !o_beat.slot[BEAT_SLOTS-1].islast)
   `FV_COVER(c_wait_ahead, exp_known_r && exp_valid_r && !o_valid)
   `FV_COVER(c_limit_strobe, o_hit_limit_trunc)
 
