@@ -25,11 +25,11 @@ mark_cover: depth 5
 smtbmc bitwuzla
 
 [script]
-limit: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_limit.sv fv_beat_rules_pkg.sv fv_input_order.sv fv_limit_check.sv fv_event_limit.sv --top fv_event_limit
-limit_wide: read_slang -D SYNTHESIS -D FORMAL -G LIMIT_BITS=16 sby_pkg.sv sby_event_limit.sv fv_beat_rules_pkg.sv fv_input_order.sv fv_limit_check.sv fv_event_limit.sv --top fv_event_limit
-limit_cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_limit.sv fv_beat_rules_pkg.sv fv_input_order.sv fv_limit_check.sv fv_event_limit.sv --top fv_event_limit
-mark: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_mark.sv fv_beat_rules_pkg.sv fv_input_order.sv fv_mark_check.sv fv_event_mark.sv --top fv_event_mark
-mark_cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_mark.sv fv_beat_rules_pkg.sv fv_input_order.sv fv_mark_check.sv fv_event_mark.sv --top fv_event_mark
+limit: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_limit.sv fv_beat_rules_pkg.sv fv_input_order.sv fv_limit_check.sv fv_stage_inputs.sv fv_event_limit.sv --top fv_event_limit
+limit_wide: read_slang -D SYNTHESIS -D FORMAL -G LIMIT_BITS=16 sby_pkg.sv sby_event_limit.sv fv_beat_rules_pkg.sv fv_input_order.sv fv_limit_check.sv fv_stage_inputs.sv fv_event_limit.sv --top fv_event_limit
+limit_cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_limit.sv fv_beat_rules_pkg.sv fv_input_order.sv fv_limit_check.sv fv_stage_inputs.sv fv_event_limit.sv --top fv_event_limit
+mark: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_mark.sv fv_beat_rules_pkg.sv fv_input_order.sv fv_mark_check.sv fv_stage_inputs.sv fv_event_mark.sv --top fv_event_mark
+mark_cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_mark.sv fv_beat_rules_pkg.sv fv_input_order.sv fv_mark_check.sv fv_stage_inputs.sv fv_event_mark.sv --top fv_event_mark
 limit: prep -top fv_event_limit
 limit_wide: prep -top fv_event_limit
 limit_cover: prep -top fv_event_limit
@@ -45,5 +45,6 @@ fv_check_macros.svh
 fv_input_order.sv
 fv_limit_check.sv
 fv_mark_check.sv
+fv_stage_inputs.sv
 fv_event_limit.sv
 fv_event_mark.sv

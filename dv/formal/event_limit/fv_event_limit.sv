@@ -73,28 +73,19 @@ module fv_event_limit
   );
 
   // ENVIRONMENT
-  // ToT and the encoder fields only ride along with their region, so they
-  // are held at zero to keep the state small.
-  logic first_r = 1'b1;
+  logic first_cycle;
 
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  m_reset_first :
-  assume property (@(posedge i_clk) i_rst_n == !first_r);
+  fv_stage_inputs #(
+      .PIXELS(PIXELS)
+  ) u_inputs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_beat       (i_beat),
+      .o_first_cycle(first_cycle)
+  );
 
   m_limit_range :
   assume property (@(posedge i_clk) (i_hit_limit >> LIMIT_BITS) == '0);
-
-  for (genvar k = 0; k < BEAT_SLOTS; k++) begin : g_slot
-    m_pixels :
-    assume property (@(posedge i_clk) (i_beat.slot[k].hitmap >> PIXELS) == '0);
-    m_quiet_fields :
-    assume property (@(posedge i_clk) (i_beat.slot[k].tot == '0) &&
-        (i_beat.slot[k].hmap_code == '0) && (i_beat.slot[k].hmap_len == '0) &&
-        (i_beat.slot[k].tot_field == '0) && (i_beat.slot[k].tot_len == '0));
-  end
 
   // INDUCTION LEMMAS
   // The stage keeps the open event's headroom, the checker its kept hits.
@@ -109,23 +100,23 @@ module fv_event_limit
   assign headroom_left = {1'b0, u_check.limit_r} - u_check.used_r;
 
   l_idle_state :
-  assert property (@(posedge i_clk) first_r || in_event ||
+  assert property (@(posedge i_clk) first_cycle || in_event ||
       ((u_limit.headroom_r == '1) && !u_limit.exceeded_r));
   l_headroom :
-  assert property (@(posedge i_clk) first_r || !in_event || !limit_on ||
+  assert property (@(posedge i_clk) first_cycle || !in_event || !limit_on ||
       ((u_limit.exceeded_r == u_check.dropping_r) && (u_check.used_r <= {1'b0, u_check.limit_r}) &&
        (u_check.dropping_r || ({1'b0, u_limit.headroom_r} == headroom_left))));
   l_no_limit :
-  assert property (@(posedge i_clk) first_r || limit_on || !u_check.dropping_r);
+  assert property (@(posedge i_clk) first_cycle || limit_on || !u_check.dropping_r);
   l_synced :
-  assert property (@(posedge i_clk) first_r ||
+  assert property (@(posedge i_clk) first_cycle ||
       (u_check.u_input_order.synced_r && !u_check.unlimited_r));
   l_order :
-  assert property (@(posedge i_clk) first_r ||
+  assert property (@(posedge i_clk) first_cycle ||
       ((!received.in_event || received.stream_open) &&
        (!received.have_region || received.in_event) &&
        (!received.ccol_closed || received.have_region)));
   l_stage_valid :
-  assert property (@(posedge i_clk) first_r || (u_limit.valid_r == u_check.exp_valid_r));
+  assert property (@(posedge i_clk) first_cycle || (u_limit.valid_r == u_check.exp_valid_r));
 
 endmodule

@@ -72,28 +72,21 @@ module fv_event_mark
   );
 
   // ENVIRONMENT
-  // Hit map, ToT and the encoder fields only ride along with their region,
-  // so they are held at zero to keep the state small. The hit-limit strobes
-  // owed stay within the 64 triggers in flight.
-  logic first_r = 1'b1;
+  // The hit map only rides along with its region here, so no pixel is set.
+  // The hit-limit strobes owed stay within the 64 triggers in flight.
+  logic first_cycle;
 
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-  end
-
-  m_reset_first :
-  assume property (@(posedge i_clk) i_rst_n == !first_r);
+  fv_stage_inputs #(
+      .PIXELS(0)
+  ) u_inputs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_beat       (i_beat),
+      .o_first_cycle(first_cycle)
+  );
 
   m_pending_range :
   assume property (@(posedge i_clk) u_check.pending_r < 8'(MAX_IN_FLIGHT));
-
-  for (genvar k = 0; k < BEAT_SLOTS; k++) begin : g_slot
-    m_quiet_fields :
-    assume property (@(posedge i_clk) (i_beat.slot[k].hitmap == '0) &&
-        (i_beat.slot[k].tot == '0) && (i_beat.slot[k].hmap_code == '0) &&
-        (i_beat.slot[k].hmap_len == '0) && (i_beat.slot[k].tot_field == '0) &&
-        (i_beat.slot[k].tot_len == '0));
-  end
 
   // INDUCTION LEMMAS
   // The checker's sent order and delay line against the stage's own state.
@@ -108,30 +101,30 @@ module fv_event_mark
   assign held_first = u_check.exp_beat_r.slot[0];
 
   l_known :
-  assert property (@(posedge i_clk) first_r || (u_check.exp_known_r &&
+  assert property (@(posedge i_clk) first_cycle || (u_check.exp_known_r &&
       u_check.u_input_order.synced_r && !u_mark.force_last_r));
   l_held :
-  assert property (@(posedge i_clk) first_r || ((u_mark.valid_r == u_check.exp_valid_r) &&
+  assert property (@(posedge i_clk) first_cycle || ((u_mark.valid_r == u_check.exp_valid_r) &&
       (!u_mark.valid_r || ((u_mark.beat_r == u_check.exp_beat_r) &&
        (u_mark.seg_last_r == u_check.exp_seg_last_r) &&
        (u_mark.limit_trunc_r == u_check.exp_limit_trunc_r)))));
   l_held_order :
-  assert property (@(posedge i_clk) first_r || (u_check.exp_valid_r ?
+  assert property (@(posedge i_clk) first_cycle || (u_check.exp_valid_r ?
       (held_step.ok && (received == held_step.next)) : (received == sent)));
   l_sent :
-  assert property (@(posedge i_clk) first_r || ((u_mark.in_event_r == sent.in_event) &&
+  assert property (@(posedge i_clk) first_cycle || ((u_mark.in_event_r == sent.in_event) &&
       (u_mark.stream_open_r == sent.stream_open) && (u_mark.prev_valid_r == sent.have_region) &&
       (!sent.have_region || ((u_mark.prev_ccol_r == sent.ccol) &&
        (u_mark.prev_qrow_r == sent.qrow) && (u_mark.prev_islast_r == u_check.prev_islast_r)))));
   l_sent_order :
-  assert property (@(posedge i_clk) first_r || ((!sent.in_event || sent.stream_open) &&
+  assert property (@(posedge i_clk) first_cycle || ((!sent.in_event || sent.stream_open) &&
       (!sent.have_region || sent.in_event) && (!sent.ccol_closed || sent.have_region)));
   l_ccol_open :
-  assert property (@(posedge i_clk) first_r || !sent.have_region || u_check.prev_islast_r ||
+  assert property (@(posedge i_clk) first_cycle || !sent.have_region || u_check.prev_islast_r ||
       (u_check.exp_valid_r && held_first.has_region && !held_first.ev_start &&
        (held_first.ccol == sent.ccol)));
   l_ccol_closed :
-  assert property (@(posedge i_clk) first_r || !sent.have_region || !u_check.prev_islast_r ||
+  assert property (@(posedge i_clk) first_cycle || !sent.have_region || !u_check.prev_islast_r ||
       sent.ccol_closed || (u_check.exp_valid_r &&
        (!held_first.has_region || (held_first.ccol != sent.ccol))));
   logic [BEAT_SLOTS-1:0] held_ends;
@@ -144,10 +137,10 @@ module fv_event_mark
   end
 
   l_held_limit_trunc :
-  assert property (@(posedge i_clk) first_r || !u_check.exp_valid_r ||
+  assert property (@(posedge i_clk) first_cycle || !u_check.exp_valid_r ||
       ((u_check.exp_limit_trunc_r & ~held_ends) == '0));
   l_strobes :
-  assert property (@(posedge i_clk) first_r ||
+  assert property (@(posedge i_clk) first_cycle ||
       (u_mark.strobes_r == IN_FLIGHT_W'(u_check.pending_r)));
 
 endmodule
