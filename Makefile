@@ -36,7 +36,7 @@ elab:
 # the same runs. The runs are redone only when a source or the test list changes.
 COV := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-user
-SIM_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/sim/*.sv dv/tb/* dv/unit/*/* dv/model/*) Makefile
+SIM_SOURCES := $(wildcard rtl/*.sv rtl/*.f rtl/sim/*.sv dv/tb/* dv/unit/*/* dv/model/* dv/formal/*/*.sv dv/formal/*/*.svh) Makefile
 TEST_SOURCES := $(SIM_SOURCES) dv/tests/top_tests.txt dv/tests/known_failures.txt dv/run_tests.sh
 
 test: $(BUILD)/test.done
