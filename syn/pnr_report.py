@@ -23,6 +23,9 @@ SIGNOFF_KEYS = (
     "supply_VSS",
 )
 OPENS_KEYS = ("extracted_nets", "open_nets")
+CORNERS = ("slow", "fast")
+SINK_KINDS = ("latency_register", "latency_gate")
+PORT_KEYS = ("port_latency", "clock_output", "port_slack")
 SLACK_KEYS = ("setup_slow_ns", "setup_fast_ns", "hold_slow_ns", "hold_fast_ns")
 COLUMNS = (
     ("unit", "unit"),
@@ -37,6 +40,8 @@ COLUMNS = (
     ("hold_slow_ns", "hold slow"),
     ("setup_fast_ns", "setup fast"),
     ("hold_fast_ns", "hold fast"),
+    ("latency_slow", "latency slow"),
+    ("latency_fast", "latency fast"),
     ("runtime", "run time"),
     ("rtl", "RTL"),
     ("sdc_key", "SDC"),
@@ -60,7 +65,7 @@ def read_figures(path, keys, problems):
         return figures
     for line in text.splitlines():
         fields = line.split()
-        if fields and fields[0] == "open":
+        if fields and fields[0] in ("open", *SINK_KINDS, *PORT_KEYS):
             continue
         if len(fields) != 2 or fields[0] not in keys:
             problems.append(f"unparsed line '{line}' in {path.name}")
@@ -70,6 +75,73 @@ def read_figures(path, keys, problems):
         if key not in figures:
             problems.append(f"no {key} in {path.name}")
     return figures
+
+
+def latency_value(text, line, problems):
+    if text == "-":
+        return None
+    try:
+        return float(text)
+    except ValueError:
+        problems.append(f"unparsed latency '{text}' in '{line}'")
+        return None
+
+
+def read_latency(path, problems):
+    """Clock insertion delays of a sign-off file, in ns from the unit's clock port.
+
+    Returns {"units": {(kind, corner): (min, max, sinks)},
+    "ports": {(key, port, corner): (min, max, sinks)}, "slack": {port: (setup, hold)}}.
+    A range with no sinks has None for min and max. Both corners of both sink
+    kinds must be there, and a unit with no sink at all is a problem.
+    """
+    latency = {"units": {}, "ports": {}, "slack": {}}
+    text = read_text(path)
+    if text is None:
+        problems.append(f"no {path.name}")
+        return latency
+    for line in text.splitlines():
+        fields = line.split()
+        if not fields or fields[0] not in (*SINK_KINDS, *PORT_KEYS):
+            continue
+        if fields[0] == "port_slack":
+            if len(fields) != 4:
+                problems.append(f"unparsed line '{line}' in {path.name}")
+                continue
+            latency["slack"][fields[1]] = tuple(latency_value(field, line, problems) for field in fields[2:])
+            continue
+        if fields[0] in SINK_KINDS:
+            fields.insert(1, "")
+        if len(fields) != 6 or fields[2] not in CORNERS or not fields[5].isdigit():
+            problems.append(f"unparsed line '{line}' in {path.name}")
+            continue
+        low = latency_value(fields[3], line, problems)
+        high = latency_value(fields[4], line, problems)
+        sinks = int(fields[5])
+        if sinks and (low is None or high is None):
+            problems.append(f"no latency for {sinks} sinks in '{line}'")
+            continue
+        if fields[0] in SINK_KINDS:
+            latency["units"][(fields[0], fields[2])] = (low, high, sinks)
+        else:
+            latency["ports"][(fields[0], fields[1], fields[2])] = (low, high, sinks)
+    for kind in SINK_KINDS:
+        for corner in CORNERS:
+            if (kind, corner) not in latency["units"]:
+                problems.append(f"no {kind} {corner} in {path.name}")
+    for corner in CORNERS:
+        if not any(latency["units"].get((kind, corner), (None, None, 0))[2] for kind in SINK_KINDS):
+            problems.append(f"no clock sink at the {corner} corner in {path.name}")
+    return latency
+
+
+def unit_latency(latency, corner):
+    """The flops' range, or the gating cells' where the unit has no flop."""
+    for kind in SINK_KINDS:
+        low, high, sinks = latency["units"].get((kind, corner), (None, None, 0))
+        if sinks:
+            return low, high
+    return None
 
 
 def count(figures, key, problems):
@@ -148,6 +220,11 @@ def unit_row(root, unit, sdc_key):
     else:
         figures = read_figures(signoff, SIGNOFF_KEYS, problems)
         row.update({key: value for key, value in figures.items() if key in row})
+        latency = read_latency(signoff, problems)
+        for corner in CORNERS:
+            extent = unit_latency(latency, corner)
+            if extent:
+                row[f"latency_{corner}"] = f"{extent[0]:.2f}-{extent[1]:.2f}"
         if figures.get("routed", "yes") != "yes":
             problems.append("nets without wires")
         for supply in ("supply_VDD", "supply_VSS"):
@@ -218,6 +295,8 @@ def main():
         print("  ".join(str(row[key]).ljust(width) for (key, _), width in zip(COLUMNS, widths)))
     print("Slacks in ns at 12.5 ns, slow and fast corners, from the routed layout with")
     print(f"extracted RC and propagated clocks, against SDC {sdc_key} ({args.sdc.resolve()}).")
+    print("Latency is the clock insertion delay in ns from the unit's clock port to its")
+    print("flops and SRAM macros, least and most, or to its clock gates where it has no flop.")
     for failure in failures:
         print(f"pnr: FAIL, {failure}")
     if failures:
