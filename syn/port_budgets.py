@@ -12,9 +12,11 @@ ROOT = Path(__file__).resolve().parent.parent
 SKIPPED_PORTS = {"i_clk", "i_rst_n"}
 SKIPPED_NETS = {"i_clk", "i_rst_n", "gclk"}
 
-# The layout list lays the event builder out at two column groups only.
+# The layout list lays the event builder out at two column groups only, and the
+# skid buffer at its default one-bit payload, so their clock trees are shallower
+# than those of the instances in sby_top.
 LAYOUT_DIRS = {"sby_event_builder": "event_builder_reduced"}
-REDUCED_LAYOUTS = {"event_builder_reduced"}
+REDUCED_LAYOUTS = {"event_builder_reduced": "two-group layout", "skid_buffer": "one-bit layout"}
 # The block feeds every unit clock port at one time, so a negative margin in
 # that model fails. The balanced-flop model is reported beside it.
 BLOCK_MODEL = "P"
@@ -104,7 +106,7 @@ def read_layout(root, module, sdc_key, problems):
     problems.extend(f"{unit}: {problem}" for problem in unit_problems)
     if unit_problems:
         return None, "no figure"
-    return latency, "two-group layout" if unit in REDUCED_LAYOUTS else ""
+    return latency, REDUCED_LAYOUTS.get(unit, "")
 
 
 def port_range(latency, port, corner):
@@ -130,7 +132,6 @@ def clock_margins(args, connections, gated):
     gate_latency, _ = layouts.get(GATE_UNIT, (None, None))
     gate_delay = {}
     deepest = {}
-    # A reduced layout's tree is shallower than the full unit's.
     unlaid = sorted(module for module in gated if layouts[module][0] is None or layouts[module][1])
     for corner in pnr_report.CORNERS:
         if gate_latency is None:
