@@ -378,8 +378,9 @@ connection also relies on 0.3 ns of the two ports' own hold slack. The hold
 margin below is the two ports' worst hold slack over both corners, less
 0.3 ns, less the skew.
 
-``python3 syn/port_budgets.py --layouts build/pnr`` reads the sign-off files
-and prints the margin of every connection at both corners. 27 of the 40
+After ``make unit-timing``, ``python3 syn/port_budgets.py --layouts build/pnr``
+reads the sign-off files and prints the margin of every connection at both
+corners. 27 of the 40
 connections have both units laid out. The worst of them, in ns:
 
 .. list-table::
