@@ -85,8 +85,8 @@ lists 40 connections, grouped below by budget.
      - 5.0
    * - ``event_builder.o_retire_cnt``
      - ``trigger_mgr.i_retire_cnt``
-     - 4.5
-     - 7.0
+     - 5.5
+     - 6.0
    * - ``event_builder.o_hit_limit_trunc``
      - ``regs.i_hit_limit_trunc``
      - 7.0
@@ -186,6 +186,14 @@ less the period, so a chain of such units still fits in one period. For the
 pop, the EoC buffer's view valid has 3.0 ns, the event
 builder's path from ``i_ent_valid`` to ``o_pop`` has 8.5 + 6.5 - 12.5 = 2.5 ns
 and the buffer's pop input has 5.0 ns, which leaves 2.0 ns for the two wires.
+
+The retire count leaves the event builder from the output handshake, so its
+path from ``i_ready`` gets the sum of the two budgets less the period. With
+4.5 ns on ``o_retire_cnt`` that left 1.0 ns for a buffer, three gates and the
+output buffer, and the builder's layout showed +0.02 ns there after clock tree
+synthesis. The budget moved to 5.5 ns on the builder's side and 6.0 ns on the
+trigger manager's, whose routed layout had 2.48 ns of slack on every path
+from ``i_retire_cnt``.
 
 How unit results compose
 ------------------------

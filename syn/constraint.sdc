@@ -39,14 +39,14 @@ set port_budgets {
     i_tag_rd_tag 5.0
     i_ready 9.0
     o_pop 6.5
-    o_retire_cnt 4.5
+    o_retire_cnt 5.5
     o_hit_limit_trunc 7.0
     o_valid 4.0
     o_beat 4.0
     o_clk_req 10.5
   }
   sby_trigger_mgr {
-    i_retire_cnt 7.0
+    i_retire_cnt 6.0
     o_tag_rd_tag 6.5
     o_alloc_ptr 2.0
     o_retire_ptr 2.0
