@@ -66,7 +66,8 @@ Features and tests
      - ``command_errors_cg``
    * - Triggers, ITAGs, 64 in flight and refusal
      - ``top_burst_64``, ``top_refuse_retire``, ``top_in_flight_held``,
-       ``top_reset_mid_traffic``, ``top_col_stall`` (ITAGL reuse)
+       ``top_reset_mid_traffic``, ``top_col_stall`` (ITAGL reuse),
+       ``top_in_flight_meets_trigger``
      - ``triggers_cg``, ``in_flight_cg``
    * - Register map, clamping, read-only and unmapped addresses
      - ``top_regs``, ``top_register_fields``
@@ -77,17 +78,19 @@ Features and tests
        ``top_upsets``, ``top_counter_clear``
      - ``counters_cg``
    * - Read-back queue and service period
-     - ``top_service_period``, ``top_regs``
+     - ``top_service_period``, ``top_regs``, ``top_readback_full_meet``,
+       ``top_write_meets_wait``
      - ``readback_cg``, ``lane_blocks_cg``
    * - Column bus: probes, reads, beats, checks and timeout
      - ``top_probe_overlap``, ``top_last_column_hit``, ``top_col_stall``,
        ``top_col_errors``, ``top_col_answer_errors``, ``top_cut_to_tag``,
-       ``top_counter_race``, ``top_random_occ``
+       ``top_counter_race``, ``top_random_occ``, ``top_write_meets_wait``
      - ``column_requests_cg``, ``column_answers_cg``, ``column_beats_cg``,
        ``column_events_cg``
    * - Watermark and EoC overflow
      - ``top_eoc_overflow``, ``top_eoc_overflow_oldest``,
-       ``top_eoc_overflow_held``, ``top_cut_to_tag``, ``unit_eoc_buffer``
+       ``top_eoc_overflow_held``, ``top_cut_to_tag``, ``top_write_meets_wait``,
+       ``unit_eoc_buffer``
      - ``truncation_cg``, ``counters_cg``
    * - Event order, regions, islast and isneighbor
      - every top test, ``unit_event_builder``
@@ -281,6 +284,64 @@ segment keeps a prefix of its regions in ccol and qrow order.
      - both extra triggers are refused, IN_FLIGHT reads 64 while held,
        TRIG_ACCEPTED counts 64 and TRIG_REFUSED 2 per round, and after
        release every event leaves in trigger order
+
+Requests that meet
+------------------
+
+Three outcomes of the specification's table of meeting requests depend on
+the exact cycle of the meeting, so each has a directed test that places the
+meeting on that cycle and sweeps the offset over the cycles around it. The
+meeting cycle of a read-back block or a retirement is not seen at the ports.
+These tests therefore find it from the outcomes of the sweep and fail when
+it is not inside the sweep. They use no cover point of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - test
+     - stimulus
+     - expected at the ports
+   * - ``top_readback_full_meet``
+     - one lane held, eight reads fill the framer (two blocks) and the
+       queue (four), then one ready in cycle P and one read judged from
+       P - 3 to P + 8, one trial per cycle, seeds 1 and 2
+     - the first six reads are answered with their address and data and
+       the last two are not, the swept read is dropped before P and taken
+       from some cycle on with one change inside the sweep, and
+       READBACK_DROPPED counts exactly the unanswered reads of each trial
+   * - ``top_write_meets_wait``
+     - SERVICE_PERIOD lowered from 40 to 25 and to 5 while a read-back
+       block waits behind a backlog on one held lane
+     - the read-back block follows 25 data blocks after the previous one,
+       or follows at once the data blocks already counted when that count
+       is 5 or more
+   * -
+     - COL_TIMEOUT written while ccol 10 holds its status answer: 100 to 20
+       at 40 cycles after the probe, 100 to 50 at 20, 40 to 100 at 20, and
+       100 to 30 landing 27 to 33 cycles after the probe
+     - the abort of ccol 10 no earlier than the new bound or the cycle the
+       value holds from, whichever is later, and at most 3 cycles after it,
+       COL_TIMEOUTS +1 and the marker with every other region kept; no
+       abort and a whole event when the raised bound covers the answer
+   * -
+     - EOC_WATERMARK lowered to 0 while the read of ccol 4 waits behind 330
+       regions of an older event in group 0, lanes held
+     - the read of ccol 4 within 3 cycles of the cycle from which the new
+       value holds, and both events whole
+   * - ``top_in_flight_meets_trigger``
+     - IN_FLIGHT read sampling 4 to 7 cycles before and 2 to 7 cycles
+       after a strobe, the oldest trigger held
+     - the count before the strobe when sampled before it, either count in
+       the strobe's cycle and the three after, the new count later
+   * -
+     - 64 triggers, the oldest released in cycle A and the next held to
+       about A + 45, IN_FLIGHT read in every cycle from A - 2 to A + 42
+       over three trials, and a 65th trigger decided in each cycle around
+       the change
+     - the retirement cycle R is the last decision cycle that refuses the
+       65th trigger, IN_FLIGHT reads 64 before R, 63 or 64 from R to
+       R + 3, and 63 after
 
 Command port and triggers
 -------------------------
