@@ -311,11 +311,12 @@ it is not inside the sweep. They use no cover point of their own.
        from some cycle on with one change inside the sweep, and
        READBACK_DROPPED counts exactly the unanswered reads of each trial
    * - ``top_write_meets_wait``
-     - SERVICE_PERIOD lowered from 40 to 25 and to 5 while a read-back
+     - SERVICE_PERIOD lowered from 40 to 25, to 5, and to the count of
+       data blocks less one, equal to it and plus one, while a read-back
        block waits behind a backlog on one held lane
-     - the read-back block follows 25 data blocks after the previous one,
-       or follows at once the data blocks already counted when that count
-       is 5 or more
+     - the read-back block follows the new SERVICE_PERIOD of data blocks
+       after the previous read-back block, or, when the count already
+       reaches it, follows at once the data blocks already counted
    * -
      - COL_TIMEOUT written while ccol 10 holds its status answer: 100 to 20
        at 40 cycles after the probe, 100 to 50 at 20, 40 to 100 at 20, and

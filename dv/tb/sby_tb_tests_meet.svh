@@ -173,9 +173,11 @@
   // SERVICE_PERIOD. A read-back block waits behind a data backlog on one
   // lane. The lane is held, so the count of data blocks dealt since the
   // last read-back block stands still, while SERVICE_PERIOD is lowered.
-  // The count is the data taken since then plus the held framer.
-  task automatic service_write_trial(int held_after, int period);
+  // The count is the data taken since then plus the held framer. With
+  // relative set, the new value is the count plus the given period.
+  task automatic service_write_trial(int held_after, int period_given, bit relative);
     sby_tb_hit_set big;
+    int period;
     int gap;
     int expected;
     int value;
@@ -204,6 +206,7 @@
     wait_cycles(40);
     data_held = reasm.data_seen;
     count = data_held - data_start + FRAMER_BLOCKS;
+    period = relative ? count + period_given : period_given;
     reg_write(ADDR_SERVICE_PERIOD, period);
     wait_cycles(20);
     if (reasm.data_seen != data_held) tb_fail("a data block left a held lane");
@@ -381,9 +384,11 @@
     int waiting_index;
     string summary = "";
 
-    // SERVICE_PERIOD lowered above and below the count
-    service_write_trial(8, 25);
-    service_write_trial(20, 5);
+    // SERVICE_PERIOD lowered above and below the count, and to one less,
+    // equal to and one more than the count
+    service_write_trial(8, 25, 1'b0);
+    service_write_trial(20, 5, 1'b0);
+    for (int delta = -1; delta <= 1; delta++) service_write_trial(12, delta, 1'b1);
     reg_write(ADDR_SERVICE_PERIOD, 8);
 
     // COL_TIMEOUT lowered below the elapsed wait, lowered above it, raised
