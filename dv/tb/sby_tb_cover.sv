@@ -854,6 +854,108 @@ module sby_tb_cover
   // The last stream is decoded when the test ends, after the last clock edge
   final monitor_transactions();
 
+  // UNITS BUSY AT A CLEAR
+  // Sampled in the cycle in which the units see the clear, from the
+  // handshakes between the unit instances of sby_top. These are the only
+  // points that look inside the design, and the netlist does not keep them.
+  // The column buses count as busy while a probe is owed or a read is open.
+  localparam int CLEAR_STAGES = 15;
+
+  typedef enum int {
+    STAGE_TRIGGER_TABLE,
+    STAGE_COLUMN_BUSES,
+    STAGE_SEQUENCER_WRITE,
+    STAGE_EOC_ENTRIES,
+    STAGE_BUILDER,
+    STAGE_ENCODER_SKID,
+    STAGE_ENCODER,
+    STAGE_PACKER,
+    STAGE_ASSEMBLER_SKID,
+    STAGE_ASSEMBLER,
+    STAGE_SPLITTER_SKID,
+    STAGE_SPLITTER,
+    STAGE_DISTRIBUTOR_SKID,
+    STAGE_DISTRIBUTOR,
+    STAGE_FRAMERS
+  } clear_stage_e;
+
+  covergroup clear_stages_cg with function sample (clear_stage_e stage);
+    stage: coverpoint stage {
+      bins trigger_table = {STAGE_TRIGGER_TABLE};
+      bins column_buses = {STAGE_COLUMN_BUSES};
+      bins sequencer_write = {STAGE_SEQUENCER_WRITE};
+      bins eoc_entries = {STAGE_EOC_ENTRIES};
+      bins builder = {STAGE_BUILDER};
+      bins encoder_skid = {STAGE_ENCODER_SKID};
+      bins encoder = {STAGE_ENCODER};
+      bins packer = {STAGE_PACKER};
+      bins assembler_skid = {STAGE_ASSEMBLER_SKID};
+      bins assembler = {STAGE_ASSEMBLER};
+      bins splitter_skid = {STAGE_SPLITTER_SKID};
+      bins splitter = {STAGE_SPLITTER};
+      bins distributor_skid = {STAGE_DISTRIBUTOR_SKID};
+      bins distributor = {STAGE_DISTRIBUTOR};
+      bins framers = {STAGE_FRAMERS};
+    }
+  endgroup
+
+  clear_stages_cg clear_stages = new();
+
+  string clear_stage_names[CLEAR_STAGES] = '{
+      "trigger_table",
+      "column_buses",
+      "sequencer_write",
+      "eoc_entries",
+      "builder",
+      "encoder_skid",
+      "encoder",
+      "packer",
+      "assembler_skid",
+      "assembler",
+      "splitter_skid",
+      "splitter",
+      "distributor_skid",
+      "distributor",
+      "framers"
+  };
+  logic [CLEAR_STAGES-1:0] clear_busy_record[$];  // per clear, the stages busy at it
+  longint clear_cycle_record[$];
+  logic previous_clear = 1'b0;
+
+`ifndef SBY_NETLIST
+  function automatic logic [CLEAR_STAGES-1:0] stages_busy();
+    logic [CLEAR_STAGES-1:0] busy = '0;
+    busy[STAGE_TRIGGER_TABLE] = tb_top.u_dut.in_flight != 0;
+    foreach (probe_itagl[c]) if (probe_itagl[c].size() > 0) busy[STAGE_COLUMN_BUSES] = 1'b1;
+    foreach (read_column[g]) if (read_column[g] >= 0) busy[STAGE_COLUMN_BUSES] = 1'b1;
+    busy[STAGE_SEQUENCER_WRITE] = |tb_top.u_dut.eoc_wr_valid;
+    busy[STAGE_EOC_ENTRIES] = |tb_top.u_dut.ent_valid;
+    busy[STAGE_BUILDER] = tb_top.u_dut.build_valid;
+    busy[STAGE_ENCODER_SKID] = tb_top.u_dut.enc_in_valid;
+    busy[STAGE_ENCODER] = tb_top.u_dut.enc_valid;
+    busy[STAGE_PACKER] = tb_top.u_dut.pack_valid;
+    busy[STAGE_ASSEMBLER_SKID] = tb_top.u_dut.asm_in_valid;
+    busy[STAGE_ASSEMBLER] = tb_top.u_dut.chunk_valid;
+    busy[STAGE_SPLITTER_SKID] = tb_top.u_dut.split_in_valid;
+    busy[STAGE_SPLITTER] = tb_top.u_dut.block_valid;
+    busy[STAGE_DISTRIBUTOR_SKID] = tb_top.u_dut.dist_in_valid;
+    busy[STAGE_DISTRIBUTOR] = |tb_top.u_dut.fr_valid;
+    busy[STAGE_FRAMERS] = !(&tb_top.u_dut.fr_empty);
+    return busy;
+  endfunction
+
+  always @(posedge tb_top.smp) begin
+    logic [CLEAR_STAGES-1:0] busy;
+    if (i_rst_n && tb_top.u_dut.clear && !previous_clear) begin
+      busy = stages_busy();
+      clear_busy_record.push_back(busy);
+      clear_cycle_record.push_back(cycle);
+      for (int s = 0; s < CLEAR_STAGES; s++) if (busy[s]) clear_stages.sample(clear_stage_e'(s));
+    end
+    previous_clear = i_rst_n && tb_top.u_dut.clear;
+  end
+`endif
+
   // CYCLE-LEVEL COVER PROPERTIES
   logic [COLUMN_GROUPS-1:0] group_answer;
   logic [COLUMN_GROUPS-1:0] group_beat;
