@@ -2324,6 +2324,7 @@ module sby_tb_tests (
 
   `include "sby_tb_tests_targets.svh"
   `include "sby_tb_tests_collide.svh"
+  `include "sby_tb_tests_review.svh"
 
   // MAIN
   initial begin
@@ -2382,6 +2383,7 @@ module sby_tb_tests (
         bit found;
         run_target_test(test_name, found);
         if (!found) run_collide_test(test_name, found);
+        if (!found) run_review_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase
