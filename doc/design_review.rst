@@ -51,8 +51,10 @@ under ``dv/formal`` and its task in the ``.sby`` file.
      - A lane goes down only after its framer is empty and its last block
        was accepted.
      - ``top_lane_change`` (4 to 1 and 1 to 4 with 60 triggers sent behind
-       held serializers, and serializer stalls),
-       ``top_readback_lane_change`` and the formal task
+       held serializers, and serializer stalls), ``top_lane_change_64``
+       (4 to 1 and 1 to 4 with exactly 64 in flight at the LANES write,
+       read from IN_FLIGHT on both sides of it, then 30 % serializer
+       stalls), ``top_readback_lane_change`` and the formal task
        ``lane_distributor/prove`` (power-down only when empty)
    * - 4
      - Six columns read one after another, each costing a full column
@@ -60,9 +62,11 @@ under ``dv/formal`` and its task in the ``.sby`` file.
      - medium
      - All six columns are probed at once, only columns with hits are read,
        and the next read goes out on the current column's last beat.
-     - ``top_empty_event`` (latency at most 64 cycles, one and four lanes)
-       and ``top_probe_overlap`` (status answers of the next probe during
-       reads). The readout pace at 1e-3 is not measured on its own.
+     - ``top_empty_event`` (latency at most 64 cycles, one and four lanes),
+       ``top_probe_overlap`` (status answers of the next probe during
+       reads) and ``top_readout_pace`` (cycles per event and group at
+       1e-3, measured at the column buses, each event within 3 + regions +
+       columns with hits + 2 cycles)
    * - 5
      - At 1e-6 and full trigger rate every trigger wakes each group branch
        for the whole column walk, about 16 to 18 % of flops enabled.
@@ -76,10 +80,11 @@ under ``dv/formal`` and its task in the ``.sby`` file.
        56 bits per cycle, with no margin.
      - medium
      - Builder, encoder, packer and assembler carry four regions per cycle.
-     - ``top_utilization`` in both hit-map modes, ``top_encoder_rate``
-       (encoder rate when the lanes do not limit) and ``unit_event_builder``
-       (regions per cycle). Single-size workloads are not reported beside
-       the utilization figure.
+     - ``top_utilization`` in both hit-map modes,
+       ``top_utilization_single_sizes`` (each cluster size alone along eta
+       and phi, both modes, reported), ``top_encoder_rate`` (encoder rate
+       when the lanes do not limit) and ``unit_event_builder`` (regions per
+       cycle)
    * - 7
      - A column stalls past the timeout. The columns after it keep their
        marks and return old regions into the next use of the ITAG. A reset
@@ -99,9 +104,10 @@ under ``dv/formal`` and its task in the ``.sby`` file.
      - Every trigger in flight at a clear leaves as an empty truncated event,
        in order, retired through the builder.
      - ``top_clear_mid`` (40 triggers in flight, then clears at 16 delays
-       into a long readout), ``top_clear_meets`` and ``top_clear_table_full``
-       (64 in flight). Which units were busy at each clear is not recorded.
-       The cover point ``clears_cg`` tells only a busy chip from a quiet one.
+       into a long readout), ``top_clear_meets``, ``top_clear_table_full``
+       (64 in flight) and ``top_clear_busy_units`` (21 clears with 40 in
+       flight, which together find each of 15 units busy). The cover point
+       ``clear_stages_cg`` records the busy units at every clear.
    * - 9
      - The SRAM clock-to-output is about 5.3 ns. With two prefetch rows a
        segment that starts on a half row loses a cycle.

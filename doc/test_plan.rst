@@ -22,7 +22,9 @@ The cover points are in ``dv/tb/sby_tb_cover.sv``, which ``tb_top``
 instantiates on the top's ports. They sample those ports and the
 testbench's transactions: the streams, events and regions that the C decoder
 rebuilds, the truncation causes that the scoreboard predicts from the
-stimulus, and the read-back bookkeeping. No point looks inside the design.
+stimulus, and the read-back bookkeeping. Only ``clear_stages_cg`` looks
+inside the design. It reads the valid signals between the unit instances of
+``sby_top``, which the netlist does not keep.
 
 ``make coverage`` builds every testbench with Verilator's ``--coverage-user``
 besides line and branch coverage, runs every test of ``make test`` and
@@ -82,7 +84,7 @@ Features and tests
    * - Column bus: probes, reads, beats, checks and timeout
      - ``top_probe_overlap``, ``top_last_column_hit``, ``top_col_stall``,
        ``top_col_errors``, ``top_col_answer_errors``, ``top_cut_to_tag``,
-       ``top_counter_race``, ``top_random_occ``
+       ``top_counter_race``, ``top_random_occ``, ``top_readout_pace``
      - ``column_requests_cg``, ``column_answers_cg``, ``column_beats_cg``,
        ``column_events_cg``
    * - Watermark and EoC overflow
@@ -108,14 +110,16 @@ Features and tests
        ``top_cut_to_tag``, ``top_hit_limit_ccol``
      - ``truncation_cg``
    * - Lanes: deal, idle blocks, backpressure
-     - ``top_lane_change``, ``top_utilization``, ``top_random_occ``
+     - ``top_lane_change``, ``top_utilization``, ``top_random_occ``,
+       ``top_utilization_single_sizes``
      - ``lane_blocks_cg``, ``lane_stalls_cg``
    * - Format change, markers and lane power-down
-     - ``top_format_backlog``, ``top_lane_change``
+     - ``top_format_backlog``, ``top_lane_change``, ``top_lane_change_64``
      - ``format_changes_cg``, ``lane_power_cg``
    * - Clear
-     - ``top_clear_mid``
-     - ``clears_cg``, ``strobe_with_clear``
+     - ``top_clear_mid``, ``top_clear_meets``, ``top_clear_table_full``,
+       ``top_clear_busy_units``
+     - ``clears_cg``, ``strobe_with_clear``, ``clear_stages_cg``
    * - Reset and the first cycles after it
      - ``top_reset_mid_traffic``, ``top_cmd_errors``, every top test
      - ``resets_cg``, the reset cover properties
@@ -158,6 +162,39 @@ the lanes' payload, so that the lanes do not limit the rate. Because it
 reads the encoder's handshake inside the design, it is not run on the
 netlist.
 
+Two more figures are measured and printed beside the targets. They have no
+requirement of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 30 35
+
+   * - figure
+     - test
+     - the test fails when
+   * - Column readout pace at 1e-3, cycles per event and group
+     - ``top_readout_pace``
+     - one event costs a group more than 3 + its regions + its columns with
+       hits in that group, plus 2 cycles
+   * - Payload utilization of each cluster size (1, 2, 3, 5, 10) alone,
+       along eta and along phi, plain and binary tree, four lanes, 1e-3
+     - ``top_utilization_single_sizes``
+     - a hit, the event order or the NS rule is wrong, a trigger is refused,
+       or fewer than 8 events are outstanding in a window (no figure is
+       checked)
+
+The readout pace is read at the column-bus ports. An event's cost in a group
+runs from its trigger strobe, or from the group's last status answer or beat
+of the event before if that is later, to the group's last status answer or
+beat of the event. The bound is the figure "3 + regions + columns with hits"
+per event, counted from the injected hits of that group. The two cycles of
+slack cover the cycle between strobe and probe and one registered decision.
+Each window sends 32 triggers, one every three cycles, on idle groups with
+EOC_WATERMARK at 16. The windows are drawn so that no group needs more than
+the 384 slots the buffer shows less the watermark, so no read waits for the
+output. ``top_utilization_single_sizes`` keeps 32 events outstanding and
+counts payload over a 2,500-cycle window after 500 cycles of each point.
+
 Corner cases
 ------------
 
@@ -186,6 +223,19 @@ Corner cases
    * - Lane-count change while a trigger backlog waits
      - ``top_lane_change``
      - ``format_changes_cg.backlog_lane_change.waiting``
+   * - Lane-count change 4 to 1 and 1 to 4 with exactly 64 triggers in
+       flight behind held serializers, IN_FLIGHT read on both sides of the
+       LANES write and a trigger between them refused, then 30 % serializer
+       stalls
+     - ``top_lane_change_64``
+     - ``format_changes_cg.backlog_lane_change.waiting``,
+       ``in_flight_cg.count.full``
+   * - Clear with 40 triggers in flight while each unit holds work, 9 clears
+       behind held serializers from 6 to 120 cycles after the last trigger,
+       and 12 after their release with 0 to 40 idle symbols before the
+       IN_FLIGHT read and the clear, at one and four lanes
+     - ``top_clear_busy_units``
+     - ``clear_stages_cg.stage``
    * - Stream closed before N events
      - ``top_empty_event`` and most others
      - ``streams_cg.closed_early.early``
@@ -494,6 +544,13 @@ Clear and reset
    * - ``strobe_with_clear``
      - ``o_mat_trig`` and ``o_mat_clear`` in one cycle
      - every cycle
+   * - ``clear_stages_cg.stage``
+     - each unit busy: trigger table (triggers in flight), column buses (a
+       probe owed or a read open), sequencer write to the EoC buffer, EoC
+       entries shown to the builder, and the valid of every handshake from
+       the builder through the skid buffers, encoder, packer, assembler,
+       splitter and distributor, and a framer that is not empty
+     - every clear, in the cycle in which the units see it
    * - ``resets_cg``
      - triggers outstanding or none, chip busy
      - the first cycle of every reset
@@ -512,6 +569,11 @@ Clear and reset
    * - ``answer_and_beat_in_group``
      - a status answer and a beat in one group and cycle
      - every cycle
+
+Every top test that clears prints, at its end, the units that were busy at
+each of its clears, from the same signals as ``clear_stages_cg``.
+``top_clear_busy_units`` fails unless its own clears find every unit busy
+at least once.
 
 Points not yet reached
 ----------------------
