@@ -2325,6 +2325,7 @@ module sby_tb_tests (
   `include "sby_tb_tests_targets.svh"
   `include "sby_tb_tests_collide.svh"
   `include "sby_tb_tests_meet.svh"
+  `include "sby_tb_tests_review.svh"
 
   // MAIN
   initial begin
@@ -2384,6 +2385,7 @@ module sby_tb_tests (
         run_target_test(test_name, found);
         if (!found) run_collide_test(test_name, found);
         if (!found) run_meet_test(test_name, found);
+        if (!found) run_review_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase
