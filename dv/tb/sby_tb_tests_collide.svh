@@ -169,9 +169,11 @@
     int first_id;
     int accepted;
     longint coincident;
+    longint sweep_start;
     string summary = "";
 
     // Trigger, then a clear 0 to 3 cycles after its last symbol
+    sweep_start = strobe_clear_cycles;
     foreach (before_clear[gap]) begin
       hits = region_set(9, 30, 4);
       merge(hits, region_set(20, 100, 3));
@@ -190,6 +192,11 @@
         tb_fail($sformatf("COL_ERRORS +%0d for a clear %0d cycles after a trigger", delta, gap));
     end
     $display("clear after a trigger, cycles with strobe and clear together per gap:%s", summary);
+
+    // The specification fixes the strobe cycle but not the clear cycle, so
+    // the sweep must have put the two in one cycle at least once.
+    if (strobe_clear_cycles == sweep_start)
+      tb_fail("no clear 0 to 3 cycles after a trigger came in the cycle of its strobe");
 
     // Clear, then a trigger 0 to 3 cycles after it
     foreach (after_clear[gap]) begin
