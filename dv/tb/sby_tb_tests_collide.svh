@@ -449,8 +449,8 @@
   // UPSET CORRECTION MEETING A WRITE OF SEU_CORRECTED
   // The edge at which SEU_CORRECTED counts an upset is measured with reads
   // first. A write of the counter is then placed one edge before, on and
-  // one edge after that increment. FORMAT keeps its reset value, so these
-  // upsets stay clear of the write assertion that top_upset_meets_write trips.
+  // one edge after that increment. FORMAT is never written here, so no
+  // upset meets a write of its own register.
   task automatic upset_at(longint upset_cycle);
     while (cycle < upset_cycle - 1) @(negedge i_clk);
     upset_format_copy(5'h1F);
