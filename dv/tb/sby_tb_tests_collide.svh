@@ -848,7 +848,19 @@
   logic [MATRIX_CCOLS-1:0][7:0] idle_qrow;
   logic [MATRIX_CCOLS-1:0][15:0] idle_hitmap;
 
-  task automatic idle_bus_error(int column, bit beat);
+`ifdef SBY_NETLIST
+  function automatic bit branch_enabled(int branch);
+    return tb_top.u_gls_probe.branch_en[branch];
+  endfunction
+`else
+  function automatic bit branch_enabled(int branch);
+    return tb_top.u_dut.u_power_ctrl.o_en[branch];
+  endfunction
+`endif
+
+  // Gated tells whether the group's sequencer clock was off in the cycle
+  // before the error.
+  task automatic idle_bus_error(int column, bit beat, output bit gated);
     idle_valid = '0;
     idle_valid[column] = 1'b1;
     idle_itag = '0;
@@ -857,6 +869,9 @@
     idle_qrow[column] = 8'd5;
     idle_hitmap = '0;
     idle_hitmap[column] = 16'h0001;
+    @(negedge i_clk);
+    #1;
+    gated = !branch_enabled(sby_pkg::BR_SEQ + column / GROUP_CCOLS);
     @(negedge i_clk);
     #1;
     if (beat) begin
@@ -896,6 +911,7 @@
     int columns[] = '{14, 31, 2, 45};
     bit beats  [] = '{1, 0, 0, 1};
     int count;
+    bit gated;
 
     reg_expect(ADDR_POWER, 1, "POWER with clock gating on after reset");
     sb.gen.occupancy = 1e-4;
@@ -905,7 +921,13 @@
 
     foreach (columns[i]) begin
       wait_cycles(100);
-      idle_bus_error(columns[i], beats[i]);
+      idle_bus_error(columns[i], beats[i], gated);
+      if (!gated)
+        tb_fail($sformatf(
+                "the group of ccol %0d was clocked in the cycle before the %s, so no gated group met it",
+                columns[i] + 1,
+                beats[i] ? "beat" : "status answer"
+                ));
       wait_cycles(50);
       reg_read(ADDR_COL_ERRORS, count);
       if (count != i + 1)
