@@ -808,9 +808,24 @@
     reg_expect(ADDR_HIT_LIMIT, 'h0345, "HIT_LIMIT after a cut write and a whole one");
     counter_delta(ADDR_CMD_ERRORS, errors, delta);
     if (delta != 1) tb_fail($sformatf("CMD_ERRORS +%0d for a write cut by sync", delta));
+
+    // Write cut before its last nibble, then a read of the same register,
+    // which must show that the cut write was dropped
+    first_id = sb.next_read_id;
+    cmd_raw(SYMBOL_WRITE);
+    cmd_nibbles(ADDR_HIT_LIMIT, 2);
+    cmd_nibbles('h067, 3);
+    cmd_sync();
+    cmd_read(ADDR_HIT_LIMIT);
+    wait_cmds();
+    if (sb.next_read_id != first_id + 1)
+      tb_fail("the read after a write cut by sync was not decoded");
+    expect_read_value(first_id, 'h0345, "HIT_LIMIT read at once after a cut write");
+    counter_delta(ADDR_CMD_ERRORS, errors, delta);
+    if (delta != 1) tb_fail($sformatf("CMD_ERRORS +%0d for a second write cut by sync", delta));
     reg_write(ADDR_HIT_LIMIT, 0);
     reg_expect(ADDR_CHIP_STATUS, 1, "CHIP_STATUS after the cuts");
-    if (cmd_errors != 4) tb_fail($sformatf("decoder model counts %0d errors", cmd_errors));
+    if (cmd_errors != 5) tb_fail($sformatf("decoder model counts %0d errors", cmd_errors));
     finish_checks();
   endtask
 
