@@ -598,6 +598,108 @@
                     2'(to_code)
                 )
                 ));
+    if (reasm.markers_seen - markers_before != 1)
+      tb_fail($sformatf(
+              "%0d format markers for one change from %0d to %0d lanes",
+              reasm.markers_seen - markers_before,
+              lanes_of_code(
+                  2'(from_code)
+              ),
+              lanes_of_code(
+                  2'(to_code)
+              )
+              ));
+  endtask
+
+  // READ-BACK BLOCKS DUE WHILE THE MARKERS WAIT
+  // With SERVICE_PERIOD 1, the reads come once the first block of the new
+  // format waits for its markers. An old-format stream of two blocks fills
+  // the framer of the one held lane, so the marker cannot be taken. Data was
+  // dealt since the last read-back block, so each read-back block is due at
+  // once and only the pending change holds it.
+  task automatic readback_marker_trial(ref string summary);
+    sby_tb_hit_set old_hits;
+    int bits;
+    int first_id;
+    int markers_before;
+    int markers_seen_by[2];
+    longint start;
+
+    reg_write(ADDR_SERVICE_PERIOD, 1);
+    reg_write(ADDR_LANES, 0);
+    sb.gen.push_directed(region_set(5, 20, 2));
+    send_trigger('h44);
+    drain();
+    if (reasm.active_lanes != 1)
+      tb_fail($sformatf("%0d lanes active, 1 expected", reasm.active_lanes));
+
+    // Old-format stream of exactly two blocks
+    old_hits = new();
+    old_hits.add_region(5, 20, 'h0001, 64'h7);
+    old_hits.add_region(30, 40, 'h0100, 64'h5 << 32);
+    bits = model_bits(RESET_FORMAT, 'h45, old_hits);
+    if (bits <= 63 || bits > 2 * 63)
+      tb_fail($sformatf("the old-format stream has %0d payload bits, not two blocks", bits));
+    ser_hold = 1;
+    wait_cycles(8);
+    sb.gen.push_directed(old_hits);
+    send_trigger('h45);
+    wait_cmds();
+    wait_cycles(300);
+
+    // First stream of the new format
+    cmd_write(ADDR_LANES, 2);
+    sb.gen.push_directed(region_set(33, 7, 3));
+    send_trigger('h46);
+    wait_cmds();
+    wait_cycles(300);
+
+    // Reads while the markers wait
+    first_id = sb.next_read_id;
+    cmd_read(ADDR_LANES);
+    cmd_read(ADDR_CHIP_ID_CODE);
+    wait_cmds();
+    wait_cycles(100);
+`ifdef SBY_NETLIST
+    tb_fail(
+        "the reach check needs the distributor's change state, which the netlist does not keep");
+`else
+    if (!tb_top.u_dut.u_lane_distributor.change_r)
+      tb_fail("the reads did not meet a pending format change");
+`endif
+    markers_before = reasm.markers_seen;
+
+    ser_hold = 0;
+    start = cycle;
+    markers_seen_by = '{-1, -1};
+    while (markers_seen_by[0] < 0 || markers_seen_by[1] < 0) begin
+      @(negedge i_clk);
+      for (int k = 0; k < 2; k++)
+      if (markers_seen_by[k] < 0 && sb.read_value.exists(first_id + k))
+        markers_seen_by[k] = reasm.markers_seen - markers_before;
+      if (cycle - start > 20_000) tb_fail("read-back blocks never left after the release");
+    end
+    drain();
+    expect_read_value(first_id, 2, "LANES read while the markers wait");
+    expect_read_value(first_id + 1, 'h5B01, "CHIP_ID_CODE read while the markers wait");
+    summary = {
+      summary,
+      $sformatf(
+          " [1 to 4 lanes, read-back blocks due: markers before them %0d and %0d, markers in all %0d]",
+          markers_seen_by[0],
+          markers_seen_by[1],
+          reasm.markers_seen - markers_before
+      )
+    };
+    for (int k = 0; k < 2; k++)
+      if (markers_seen_by[k] < 1)
+        tb_fail($sformatf(
+                "read-back block %0d, due while the markers waited, left before the markers", k));
+    if (reasm.markers_seen - markers_before != 1)
+      tb_fail(
+          $sformatf(
+          "%0d format markers for one change from 1 to 4 lanes", reasm.markers_seen - markers_before
+          ));
   endtask
 
   task automatic test_readback_lane_change();
@@ -606,6 +708,7 @@
     readback_lane_trial(2, 0, summary);
     readback_lane_trial(0, 2, summary);
     readback_lane_trial(1, 2, summary);
+    readback_marker_trial(summary);
     $display("read-back blocks across lane-count changes:%s", summary);
     reg_write(ADDR_SERVICE_PERIOD, 8);
     sb.gen.occupancy = 1e-4;
