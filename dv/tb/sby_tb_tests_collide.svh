@@ -756,6 +756,71 @@
     markers = reasm.markers_seen - markers_before;
   endtask
 
+  // A FORMAT write inside a stream. Two events complete behind a held
+  // builder, so the second joins the stream of the first when the first is
+  // admitted. The first is far larger than the back end, so the lanes are
+  // held again at its first block and the write lands before the second is
+  // admitted. The second must keep the format of its stream.
+  task automatic stream_write_trial(output int open_index, output int joined_index,
+                                    output int next_index);
+    sby_tb_hit_set hits;
+    int first_block;
+    bit stream_started;
+    longint start;
+
+    reg_write(ADDR_FORMAT, 'h02);
+    hits = sb.gen.random_hits(1e-2);
+    if (model_bits(RESET_FORMAT, 'h53, hits) < 10_000) tb_fail("the holding event is too small");
+    first_block = sb.blocks.size();
+    sb.gen.push_directed(hits);
+    send_trigger('h53);
+    wait_cmds();
+    start = cycle;
+    while (sb.blocks.size() == first_block) begin
+      @(negedge i_clk);
+      if (cycle - start > 5_000) tb_fail("the holding event never left the framer");
+    end
+    ser_hold = 1;
+    wait_cycles(20);
+
+    // Both events are read out while the builder is held
+    open_index = sb.accepted.size();
+    hits = sb.gen.random_hits(1e-2);
+    if (model_bits(RESET_FORMAT, 'h54, hits) < 10_000) tb_fail("the open event is too small");
+    sb.gen.push_directed(hits);
+    send_trigger('h54);
+    joined_index = open_index + 1;
+    sb.gen.push_directed(region_set(40, 60, 12));
+    send_trigger('h55);
+    wait_cmds();
+    wait_cycles(1000);
+
+    // Release until the first block of the next stream is taken
+    first_block = sb.blocks.size();
+    ser_hold = 0;
+    start = cycle;
+    stream_started = 0;
+    while (!stream_started) begin
+      @(negedge i_clk);
+      for (int b = first_block; b < sb.blocks.size(); b++) if (sb.blocks[b][63]) stream_started = 1;
+      if (cycle - start > 20_000) tb_fail("the stream after the holding event never started");
+    end
+    ser_hold = 1;
+    wait_cycles(20);
+
+    cmd_write(ADDR_FORMAT, 'h03);
+    wait_cmds();
+    wait_cycles(50);
+    ser_hold = 0;
+    drain();
+
+    next_index = sb.accepted.size();
+    sb.gen.push_directed(region_set(12, 40, 3));
+    send_trigger('h56);
+    wait_cmds();
+    drain();
+  endtask
+
   task automatic test_format_snapshot();
     int back_and_forth[] = '{
         (ADDR_FORMAT << 16) | 'h03,
@@ -774,6 +839,9 @@
     int first_block;
     int value = 'h0B;
     int fmt;
+    int open_index;
+    int joined_index;
+    int after_index;
     sby_tb_hit_set hits;
     string summary = "";
 
@@ -807,7 +875,31 @@
       drain();
       first_block_cycle.push_back(sb.block_cycle[first_block]);
     end
+    stream_write_trial(open_index, joined_index, after_index);
     finish_checks();
+
+    if (stream_format_of(joined_index) >= 0)
+      tb_fail("the event behind the open stream started its own stream, so no write met a stream");
+    foreach (sb.stream_first[s])
+      if (sb.stream_first[s] == open_index)
+        $display(
+            "FORMAT write inside a stream of %0d events, written after its first block",
+            sb.stream_events[s]
+        );
+    if ((stream_format_of(open_index) & 'h1F) != 'h02)
+      tb_fail($sformatf(
+              "stream open at the FORMAT write has format 0x%02h, expected FORMAT 0x02",
+              stream_format_of(
+                  open_index
+              )
+              ));
+    if ((stream_format_of(after_index) & 'h1F) != 'h03)
+      tb_fail($sformatf(
+              "stream admitted after the write inside a stream has format 0x%02h, expected FORMAT 0x03",
+              stream_format_of(
+                  after_index
+              )
+              ));
 
     if (stream_format_of(held[0]) != int'(RESET_FORMAT))
       tb_fail($sformatf("holding stream has format 0x%02h", stream_format_of(held[0])));
