@@ -756,13 +756,18 @@
     markers = reasm.markers_seen - markers_before;
   endtask
 
-  // A FORMAT write inside a stream. Two events complete behind a held
-  // builder, so the second joins the stream of the first when the first is
+  // A FORMAT write inside a stream. Six events complete behind a held
+  // builder, so the last five join the stream of the first when it is
   // admitted. The first is far larger than the back end, so the lanes are
-  // held again at its first block and the write lands before the second is
-  // admitted. The second must keep the format of its stream.
+  // held again at its first block and the write lands before the others are
+  // admitted. They must keep the format of their stream. Their lengths
+  // differ, so that some of them start on a fresh beat of the builder.
+  localparam int JOINED_EVENTS = 5;
+
   task automatic stream_write_trial(output int open_index, output int joined_index,
                                     output int next_index);
+    int joined_ccols[JOINED_EVENTS] = '{40, 20, 44, 2, 31};
+    int joined_regions[JOINED_EVENTS] = '{12, 5, 3, 6, 7};
     sby_tb_hit_set hits;
     int first_block;
     bit stream_started;
@@ -783,15 +788,17 @@
     ser_hold = 1;
     wait_cycles(20);
 
-    // Both events are read out while the builder is held
+    // Every event is read out while the builder is held
     open_index = sb.accepted.size();
     hits = sb.gen.random_hits(1e-2);
     if (model_bits(RESET_FORMAT, 'h54, hits) < 10_000) tb_fail("the open event is too small");
     sb.gen.push_directed(hits);
     send_trigger('h54);
     joined_index = open_index + 1;
-    sb.gen.push_directed(region_set(40, 60, 12));
-    send_trigger('h55);
+    foreach (joined_ccols[i]) begin
+      sb.gen.push_directed(region_set(joined_ccols[i], 20 + 30 * i, joined_regions[i]));
+      send_trigger('h55 + i);
+    end
     wait_cmds();
     wait_cycles(1000);
 
@@ -816,7 +823,7 @@
 
     next_index = sb.accepted.size();
     sb.gen.push_directed(region_set(12, 40, 3));
-    send_trigger('h56);
+    send_trigger('h5F);
     wait_cmds();
     drain();
   endtask
@@ -878,8 +885,10 @@
     stream_write_trial(open_index, joined_index, after_index);
     finish_checks();
 
-    if (stream_format_of(joined_index) >= 0)
-      tb_fail("the event behind the open stream started its own stream, so no write met a stream");
+    for (int e = joined_index; e < joined_index + JOINED_EVENTS; e++)
+      if (stream_format_of(e) >= 0)
+        tb_fail($sformatf(
+                "event %0d behind the open stream started its own stream, so no write met it", e));
     foreach (sb.stream_first[s])
       if (sb.stream_first[s] == open_index)
         $display(
