@@ -169,9 +169,11 @@
     int first_id;
     int accepted;
     longint coincident;
+    longint sweep_start;
     string summary = "";
 
     // Trigger, then a clear 0 to 3 cycles after its last symbol
+    sweep_start = strobe_clear_cycles;
     foreach (before_clear[gap]) begin
       hits = region_set(9, 30, 4);
       merge(hits, region_set(20, 100, 3));
@@ -190,6 +192,11 @@
         tb_fail($sformatf("COL_ERRORS +%0d for a clear %0d cycles after a trigger", delta, gap));
     end
     $display("clear after a trigger, cycles with strobe and clear together per gap:%s", summary);
+
+    // The specification fixes the strobe cycle but not the clear cycle, so
+    // the sweep must have put the two in one cycle at least once.
+    if (strobe_clear_cycles == sweep_start)
+      tb_fail("no clear 0 to 3 cycles after a trigger came in the cycle of its strobe");
 
     // Clear, then a trigger 0 to 3 cycles after it
     foreach (after_clear[gap]) begin
@@ -442,8 +449,8 @@
   // UPSET CORRECTION MEETING A WRITE OF SEU_CORRECTED
   // The edge at which SEU_CORRECTED counts an upset is measured with reads
   // first. A write of the counter is then placed one edge before, on and
-  // one edge after that increment. FORMAT keeps its reset value, so these
-  // upsets stay clear of the write assertion that top_upset_meets_write trips.
+  // one edge after that increment. FORMAT is never written here, so no
+  // upset meets a write of its own register.
   task automatic upset_at(longint upset_cycle);
     while (cycle < upset_cycle - 1) @(negedge i_clk);
     upset_format_copy(5'h1F);
@@ -591,6 +598,108 @@
                     2'(to_code)
                 )
                 ));
+    if (reasm.markers_seen - markers_before != 1)
+      tb_fail($sformatf(
+              "%0d format markers for one change from %0d to %0d lanes",
+              reasm.markers_seen - markers_before,
+              lanes_of_code(
+                  2'(from_code)
+              ),
+              lanes_of_code(
+                  2'(to_code)
+              )
+              ));
+  endtask
+
+  // READ-BACK BLOCKS DUE WHILE THE MARKERS WAIT
+  // With SERVICE_PERIOD 1, the reads come once the first block of the new
+  // format waits for its markers. An old-format stream of two blocks fills
+  // the framer of the one held lane, so the marker cannot be taken. Data was
+  // dealt since the last read-back block, so each read-back block is due at
+  // once and only the pending change holds it.
+  task automatic readback_marker_trial(ref string summary);
+    sby_tb_hit_set old_hits;
+    int bits;
+    int first_id;
+    int markers_before;
+    int markers_seen_by[2];
+    longint start;
+
+    reg_write(ADDR_SERVICE_PERIOD, 1);
+    reg_write(ADDR_LANES, 0);
+    sb.gen.push_directed(region_set(5, 20, 2));
+    send_trigger('h44);
+    drain();
+    if (reasm.active_lanes != 1)
+      tb_fail($sformatf("%0d lanes active, 1 expected", reasm.active_lanes));
+
+    // Old-format stream of exactly two blocks
+    old_hits = new();
+    old_hits.add_region(5, 20, 'h0001, 64'h7);
+    old_hits.add_region(30, 40, 'h0100, 64'h5 << 32);
+    bits = model_bits(RESET_FORMAT, 'h45, old_hits);
+    if (bits <= 63 || bits > 2 * 63)
+      tb_fail($sformatf("the old-format stream has %0d payload bits, not two blocks", bits));
+    ser_hold = 1;
+    wait_cycles(8);
+    sb.gen.push_directed(old_hits);
+    send_trigger('h45);
+    wait_cmds();
+    wait_cycles(300);
+
+    // First stream of the new format
+    cmd_write(ADDR_LANES, 2);
+    sb.gen.push_directed(region_set(33, 7, 3));
+    send_trigger('h46);
+    wait_cmds();
+    wait_cycles(300);
+
+    // Reads while the markers wait
+    first_id = sb.next_read_id;
+    cmd_read(ADDR_LANES);
+    cmd_read(ADDR_CHIP_ID_CODE);
+    wait_cmds();
+    wait_cycles(100);
+`ifdef SBY_NETLIST
+    tb_fail(
+        "the reach check needs the distributor's change state, which the netlist does not keep");
+`else
+    if (!tb_top.u_dut.u_lane_distributor.change_r)
+      tb_fail("the reads did not meet a pending format change");
+`endif
+    markers_before = reasm.markers_seen;
+
+    ser_hold = 0;
+    start = cycle;
+    markers_seen_by = '{-1, -1};
+    while (markers_seen_by[0] < 0 || markers_seen_by[1] < 0) begin
+      @(negedge i_clk);
+      for (int k = 0; k < 2; k++)
+      if (markers_seen_by[k] < 0 && sb.read_value.exists(first_id + k))
+        markers_seen_by[k] = reasm.markers_seen - markers_before;
+      if (cycle - start > 20_000) tb_fail("read-back blocks never left after the release");
+    end
+    drain();
+    expect_read_value(first_id, 2, "LANES read while the markers wait");
+    expect_read_value(first_id + 1, 'h5B01, "CHIP_ID_CODE read while the markers wait");
+    summary = {
+      summary,
+      $sformatf(
+          " [1 to 4 lanes, read-back blocks due: markers before them %0d and %0d, markers in all %0d]",
+          markers_seen_by[0],
+          markers_seen_by[1],
+          reasm.markers_seen - markers_before
+      )
+    };
+    for (int k = 0; k < 2; k++)
+      if (markers_seen_by[k] < 1)
+        tb_fail($sformatf(
+                "read-back block %0d, due while the markers waited, left before the markers", k));
+    if (reasm.markers_seen - markers_before != 1)
+      tb_fail(
+          $sformatf(
+          "%0d format markers for one change from 1 to 4 lanes", reasm.markers_seen - markers_before
+          ));
   endtask
 
   task automatic test_readback_lane_change();
@@ -599,6 +708,7 @@
     readback_lane_trial(2, 0, summary);
     readback_lane_trial(0, 2, summary);
     readback_lane_trial(1, 2, summary);
+    readback_marker_trial(summary);
     $display("read-back blocks across lane-count changes:%s", summary);
     reg_write(ADDR_SERVICE_PERIOD, 8);
     sb.gen.occupancy = 1e-4;
@@ -646,6 +756,78 @@
     markers = reasm.markers_seen - markers_before;
   endtask
 
+  // A FORMAT write inside a stream. Six events complete behind a held
+  // builder, so the last five join the stream of the first when it is
+  // admitted. The first is far larger than the back end, so the lanes are
+  // held again at its first block and the write lands before the others are
+  // admitted. They must keep the format of their stream. Their lengths
+  // differ, so that some of them start on a fresh beat of the builder.
+  localparam int JOINED_EVENTS = 5;
+
+  task automatic stream_write_trial(output int open_index, output int joined_index,
+                                    output int next_index);
+    int joined_ccols[JOINED_EVENTS] = '{40, 20, 44, 2, 31};
+    int joined_regions[JOINED_EVENTS] = '{12, 5, 3, 6, 7};
+    sby_tb_hit_set hits;
+    int first_block;
+    bit stream_started;
+    longint start;
+
+    reg_write(ADDR_FORMAT, 'h02);
+    hits = sb.gen.random_hits(1e-2);
+    if (model_bits(RESET_FORMAT, 'h53, hits) < 10_000) tb_fail("the holding event is too small");
+    first_block = sb.blocks.size();
+    sb.gen.push_directed(hits);
+    send_trigger('h53);
+    wait_cmds();
+    start = cycle;
+    while (sb.blocks.size() == first_block) begin
+      @(negedge i_clk);
+      if (cycle - start > 5_000) tb_fail("the holding event never left the framer");
+    end
+    ser_hold = 1;
+    wait_cycles(20);
+
+    // Every event is read out while the builder is held
+    open_index = sb.accepted.size();
+    hits = sb.gen.random_hits(1e-2);
+    if (model_bits(RESET_FORMAT, 'h54, hits) < 10_000) tb_fail("the open event is too small");
+    sb.gen.push_directed(hits);
+    send_trigger('h54);
+    joined_index = open_index + 1;
+    foreach (joined_ccols[i]) begin
+      sb.gen.push_directed(region_set(joined_ccols[i], 20 + 30 * i, joined_regions[i]));
+      send_trigger('h55 + i);
+    end
+    wait_cmds();
+    wait_cycles(1000);
+
+    // Release until the first block of the next stream is taken
+    first_block = sb.blocks.size();
+    ser_hold = 0;
+    start = cycle;
+    stream_started = 0;
+    while (!stream_started) begin
+      @(negedge i_clk);
+      for (int b = first_block; b < sb.blocks.size(); b++) if (sb.blocks[b][63]) stream_started = 1;
+      if (cycle - start > 20_000) tb_fail("the stream after the holding event never started");
+    end
+    ser_hold = 1;
+    wait_cycles(20);
+
+    cmd_write(ADDR_FORMAT, 'h03);
+    wait_cmds();
+    wait_cycles(50);
+    ser_hold = 0;
+    drain();
+
+    next_index = sb.accepted.size();
+    sb.gen.push_directed(region_set(12, 40, 3));
+    send_trigger('h5F);
+    wait_cmds();
+    drain();
+  endtask
+
   task automatic test_format_snapshot();
     int back_and_forth[] = '{
         (ADDR_FORMAT << 16) | 'h03,
@@ -664,6 +846,9 @@
     int first_block;
     int value = 'h0B;
     int fmt;
+    int open_index;
+    int joined_index;
+    int after_index;
     sby_tb_hit_set hits;
     string summary = "";
 
@@ -697,7 +882,33 @@
       drain();
       first_block_cycle.push_back(sb.block_cycle[first_block]);
     end
+    stream_write_trial(open_index, joined_index, after_index);
     finish_checks();
+
+    for (int e = joined_index; e < joined_index + JOINED_EVENTS; e++)
+      if (stream_format_of(e) >= 0)
+        tb_fail($sformatf(
+                "event %0d behind the open stream started its own stream, so no write met it", e));
+    foreach (sb.stream_first[s])
+      if (sb.stream_first[s] == open_index)
+        $display(
+            "FORMAT write inside a stream of %0d events, written after its first block",
+            sb.stream_events[s]
+        );
+    if ((stream_format_of(open_index) & 'h1F) != 'h02)
+      tb_fail($sformatf(
+              "stream open at the FORMAT write has format 0x%02h, expected FORMAT 0x02",
+              stream_format_of(
+                  open_index
+              )
+              ));
+    if ((stream_format_of(after_index) & 'h1F) != 'h03)
+      tb_fail($sformatf(
+              "stream admitted after the write inside a stream has format 0x%02h, expected FORMAT 0x03",
+              stream_format_of(
+                  after_index
+              )
+              ));
 
     if (stream_format_of(held[0]) != int'(RESET_FORMAT))
       tb_fail($sformatf("holding stream has format 0x%02h", stream_format_of(held[0])));
@@ -801,9 +1012,24 @@
     reg_expect(ADDR_HIT_LIMIT, 'h0345, "HIT_LIMIT after a cut write and a whole one");
     counter_delta(ADDR_CMD_ERRORS, errors, delta);
     if (delta != 1) tb_fail($sformatf("CMD_ERRORS +%0d for a write cut by sync", delta));
+
+    // Write cut before its last nibble, then a read of the same register,
+    // which must show that the cut write was dropped
+    first_id = sb.next_read_id;
+    cmd_raw(SYMBOL_WRITE);
+    cmd_nibbles(ADDR_HIT_LIMIT, 2);
+    cmd_nibbles('h067, 3);
+    cmd_sync();
+    cmd_read(ADDR_HIT_LIMIT);
+    wait_cmds();
+    if (sb.next_read_id != first_id + 1)
+      tb_fail("the read after a write cut by sync was not decoded");
+    expect_read_value(first_id, 'h0345, "HIT_LIMIT read at once after a cut write");
+    counter_delta(ADDR_CMD_ERRORS, errors, delta);
+    if (delta != 1) tb_fail($sformatf("CMD_ERRORS +%0d for a second write cut by sync", delta));
     reg_write(ADDR_HIT_LIMIT, 0);
     reg_expect(ADDR_CHIP_STATUS, 1, "CHIP_STATUS after the cuts");
-    if (cmd_errors != 4) tb_fail($sformatf("decoder model counts %0d errors", cmd_errors));
+    if (cmd_errors != 5) tb_fail($sformatf("decoder model counts %0d errors", cmd_errors));
     finish_checks();
   endtask
 
@@ -841,7 +1067,19 @@
   logic [MATRIX_CCOLS-1:0][7:0] idle_qrow;
   logic [MATRIX_CCOLS-1:0][15:0] idle_hitmap;
 
-  task automatic idle_bus_error(int column, bit beat);
+`ifdef SBY_NETLIST
+  function automatic bit branch_enabled(int branch);
+    return tb_top.u_gls_probe.branch_en[branch];
+  endfunction
+`else
+  function automatic bit branch_enabled(int branch);
+    return tb_top.u_dut.u_power_ctrl.o_en[branch];
+  endfunction
+`endif
+
+  // Gated tells whether the group's sequencer clock was off in the cycle
+  // before the error.
+  task automatic idle_bus_error(int column, bit beat, output bit gated);
     idle_valid = '0;
     idle_valid[column] = 1'b1;
     idle_itag = '0;
@@ -850,6 +1088,9 @@
     idle_qrow[column] = 8'd5;
     idle_hitmap = '0;
     idle_hitmap[column] = 16'h0001;
+    @(negedge i_clk);
+    #1;
+    gated = !branch_enabled(sby_pkg::BR_SEQ + column / GROUP_CCOLS);
     @(negedge i_clk);
     #1;
     if (beat) begin
@@ -889,6 +1130,7 @@
     int columns[] = '{14, 31, 2, 45};
     bit beats  [] = '{1, 0, 0, 1};
     int count;
+    bit gated;
 
     reg_expect(ADDR_POWER, 1, "POWER with clock gating on after reset");
     sb.gen.occupancy = 1e-4;
@@ -898,7 +1140,13 @@
 
     foreach (columns[i]) begin
       wait_cycles(100);
-      idle_bus_error(columns[i], beats[i]);
+      idle_bus_error(columns[i], beats[i], gated);
+      if (!gated)
+        tb_fail($sformatf(
+                "the group of ccol %0d was clocked in the cycle before the %s, so no gated group met it",
+                columns[i] + 1,
+                beats[i] ? "beat" : "status answer"
+                ));
       wait_cycles(50);
       reg_read(ADDR_COL_ERRORS, count);
       if (count != i + 1)
