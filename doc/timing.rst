@@ -227,8 +227,8 @@ slow-corner Liberty.
      - slack (ns)
      - limiting path
    * - ``sby_event_builder``
-     - +0.35
-     - ``i_ready`` to ``o_retire_cnt``
+     - +0.55
+     - ``i_ent_valid`` to ``o_pop``
    * - ``sby_power_ctrl``
      - +0.57
      - ``i_req`` to the enable of a clock gate
@@ -502,8 +502,9 @@ What was measured and what was not:
   port load, not into the clock input of the unit they feed.
 - The 13 connections of the stream assembler and the event builder have no
   figure. The skid buffer's figures come from its one-bit layout.
-- The composition is run by hand after the sign-off. No make target runs it
-  yet.
+- ``make pnr`` runs the composition after the layouts, from the port classes
+  of the last ``make unit-timing``, and fails on a unit without a signed-off
+  layout or on a negative margin with the ports at one time.
 
 Caveats
 -------
