@@ -79,7 +79,7 @@ so that one failing stage does not stop the others, and ends with one line
 | `make netlist-sim` | the netlist of the last `make synth` started from X in Icarus, then top-level tests (the upset test among them) on the netlist under Verilator, every net traced (outside CI) |
 | `make power` | OpenSTA power of the synthesized netlist from netlist-simulation VCDs at 1e-6 and 1e-3; fails below 90 % of cell pins annotated from the VCD (outside CI) |
 | `make unit-timing` | each unit synthesized alone and timed at the slow corner against the port budgets of `syn/constraint.sdc`, then the check that every connection through logic on both sides fits its budgets (outside CI) |
-| `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`), with routing, DRC and slow and fast corner slack per unit; `syn/pnr.sh --signoff` re-times a finished layout against a given SDC (outside CI) |
+| `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`), with routing, DRC, slow and fast corner slack and clock insertion delay per unit, then the clock margins between units from the port classes of `make unit-timing`; `syn/pnr.sh --signoff` re-times a finished layout against a given SDC (outside CI) |
 | `make flop-counts` | regenerates `dv/tb/sby_flop_counts.svh`, the flops per clock branch; `make test` fails if it is stale |
 
 Tools: Verilator 5, slang, Yosys with read_slang, gcc, SymbiYosys and eqy.
@@ -100,6 +100,9 @@ testbenches.
 | Empty-event latency, idle chip, four lanes | 24 cycles | at most 64 | `make test` (`top_empty_event`) |
 | Payload utilization, four lanes, 1e-3 random clusters, plain | 98.1 % | at least 90 % | `make test` (`top_utilization`) |
 | Payload utilization, four lanes, 1e-3 random clusters, binary tree | 95.4 % | at least 90 % | `make test` (`top_utilization`) |
+| Payload utilization, four lanes, 1e-3, one cluster size at a time (1, 2, 3, 5, 10 along eta and phi), plain | 96.0 % (size 10 along eta) to 98.4 % | reported | `make test` (`top_utilization_single_sizes`) |
+| Payload utilization, four lanes, 1e-3, one cluster size at a time, binary tree | 83.7 % (size 1, phi) and 83.6 % (size 1, eta); along eta 88.5 to 90.5 % for sizes 2 to 10; along phi 96.6 % (size 2) and 98.3 to 98.4 % (sizes 3 to 10) | reported | `make test` (`top_utilization_single_sizes`) |
+| Column readout pace, 1e-3 random clusters, 8 windows of 32 triggers every 3 cycles | 13.40 cycles per event and group, against 15.29 for 3 + regions + columns with hits; no event more than 1 cycle over its own figure | each event within its figure + 2 cycles | `make test` (`top_readout_pace`) |
 | Encoder rate, four lanes, binary tree, ToT off, clusters of 2 to 10, builder backlog waiting | 2.62 regions per cycle along eta, 2.67 along phi (the output held the encoder in 28 % of the phi window) | at least 2.0 | `make test` (`top_encoder_rate`) |
 | Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 4.04 % of 31,493 flops | at most 15 % | `make test` (`top_power_low_occ`) |
 | Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes | 4.04 % of 31,493 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
@@ -108,6 +111,8 @@ testbenches.
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-6 | tree smaller at all 4 points (40 events with hits per point) | tree never larger | `make test` (`top_tree_vs_plain_low_occ`) |
 | Triggers in flight with the output held | 64 accepted, the 65th and 66th refused, all 64 out in trigger order after release, at one and four lanes | 64 | `make test` (`top_in_flight_held`) |
+| Lane-count change 4 to 1 and 1 to 4 with 64 in flight | `IN_FLIGHT` reads 64 on both sides of the LANES write, a trigger between them refused, every hit reassembled after 30 % serializer stalls | 64 in flight | `make test` (`top_lane_change_64`) |
+| Units busy at a clear with 40 in flight | 15 of 15 units busy in at least one of 21 clears; every event in flight left as a prefix with the marker or as tag and marker, in order | every unit | `make test` (`top_clear_busy_units`) |
 | Overflow of a 576-region segment behind a held builder | 396 regions kept, EOC_OVERFLOW +180, as predicted from the specified capacity | as specified | `make test` (`top_eoc_overflow_held`) |
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.40 (3.29 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
@@ -119,7 +124,7 @@ testbenches.
 | Whole block: cells, flops, area | 290,975 cells, 27,943 flops, 6.33 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,811 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | all 14 units met, from +0.35 ns (event builder) to +5.70 ns (block splitter); register file +0.70, EoC buffer +1.45 with the SRAM's slow Liberty | at least 0 | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | all 14 units met, from +0.55 ns (event builder) to +5.70 ns (block splitter); register file +0.70, EoC buffer +1.45 with the SRAM's slow Liberty | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers (5.72 sequential, 0.42 combinational, 0.45 clock), 43.1 mW at 1e-3 (30.4, 10.0, 2.26), 100 % of 1,005,790 cell pins annotated from the VCD | reported | `make power` |
@@ -182,9 +187,14 @@ every connection that passes through logic in both units, the two budgets
 add up to at most 12.5 ns less a 1.0 ns wire margin (0.5 ns less again
 through the OR of a shared clock request in `sby_top`). The block therefore
 meets 12.5 ns at the slow corner when every unit shows positive slack in
-`make unit-timing` and every wire between units, with its branch clock skew,
-stays within 1.0 ns after layout. `doc/timing.rst` lists the connections and
-their budgets.
+`make unit-timing` and every wire between units, with the clock skew between
+the two unit clock ports, stays within the margin. Each layout's sign-off
+starts its clock at the unit's clock port, so the unit's own insertion delay
+is already inside its budgets. `make pnr` reads the insertion delays of the
+layouts and computes what is left of the margin on each connection
+(`doc/timing.rst`, "Clock skew between units"). The block needs its unit
+clock ports fed at one time. With balanced flops instead, some clock requests
+go negative. `doc/timing.rst` lists the connections and their budgets.
 
 The formal checks, with their kind, size and depth:
 
@@ -241,9 +251,34 @@ or a weakness found, with its reason. No test is in
   cells flat, 290,975 one unit at a time).
 - Unit timing is before placement, without wire load or clock latency, and
   times data pins only. In layout a unit's own clock latency counts against
-  its outputs, and the reset input is timed too. The 1.0 ns wire margin
-  assumes balanced branch clock trees and has not been checked after layout,
-  because the block is laid out unit by unit.
+  its outputs, and the reset input is timed too.
+- There is no top-level clock tree and no extracted wire between units. The
+  wire margins of `make pnr` are what is left for both. With the unit clock
+  ports fed at one time, the laid-out data connections keep 1.0 ns and the
+  clock requests 0.33 ns at the slow corner, after the power controller's
+  gate delay of 0.61 to 0.67 ns. With the flops of all units balanced, the
+  clock requests of the skid buffer, column sequencer, register file and
+  block splitter go negative, so the block needs its unit clock ports fed at
+  one time. The command decoder's clock passes no gate, so its branch needs a
+  delay matching the gate's, or the register file's clock port arrives late
+  against it by the gate delay, which the +0.25 ns hold margin of
+  `o_reg_addr` cannot absorb. The skid buffer is laid out with its one-bit
+  payload, so its tree understates the wide instances. Each corner is
+  computed with its own delays, the gated clock outputs are timed into the
+  SDC's 0.01 pF port load, and the hold composition takes each port's worst
+  hold slack over both corners.
+- The SDC's output minimum delay (-0.2 ns) promises less than its input
+  minimum delay (0.5 ns) assumes, so every connection relies on 0.3 ns of
+  its two ports' own hold slack. Every laid-out connection has it, with
+  +0.22 ns left at worst.
+- The event builder's retire count moved 1.0 ns of its pair's budget from
+  the trigger manager, because the builder's path from `i_ready` had only
+  1.0 ns and showed +0.02 ns after clock tree synthesis in its layout. The
+  twelve earlier layouts were re-signed against the new SDC, with the same
+  slacks.
+- `doc/timing.rst` lists `o_alloc_ptr`, `o_retire_ptr` and `o_cfg` with the
+  connections, but `make unit-timing` finds no path through logic on both
+  sides of them.
 - The EoC buffer's clock request no longer reads the pop input, which came
   too late from the event builder for the gate. Its clock therefore runs
   while entries are shown or rows are stored, even when the builder does not
@@ -300,10 +335,63 @@ or a weakness found, with its reason. No test is in
   made `a_tracked` fail first in simulation. The formal-only assumptions on
   the proof's free inputs have no simulation form, and the checkers' cover
   properties are not read by `make coverage`.
-- `doc/interface.rst` now gives the outcome where a read meets a departing
-  read-back block, a register write meets a wait in progress, and a read of
-  `IN_FLIGHT` meets a trigger or a retirement. No test drives these three
-  meetings yet.
+- `top_readback_full_meet`, `top_write_meets_wait` and
+  `top_in_flight_meets_trigger` drive the three timed meetings of
+  `doc/interface.rst`. The leave of a block from the read-back queue and the
+  retirement of an ITAG are not seen at the ports, so these tests find the
+  meeting cycle from their sweeps. The read-back test knows it only to one
+  of two adjacent cycles. The retirement cycle is taken from the refusal of
+  a 65th trigger, assuming identical trials retire in the same cycle. A read
+  of IN_FLIGHT cannot sample 3 cycles before to 1 cycle after the strobe of
+  the trigger next to it on the command port, so only the last two cycles of
+  a strobe's window are checked. The abort after a COL_TIMEOUT write and the
+  read after an EOC_WATERMARK write are allowed 3 cycles, a tolerance the
+  specification does not state. The EOC_WATERMARK write is tested only as a
+  lowering to 0, and raises of SERVICE_PERIOD and EOC_WATERMARK are not
+  tested.
+- The meeting tests were mended after a read-through with planted faults on
+  copies: clear_meets now fails when no gap puts the clear in the strobe's
+  cycle, col_error_idle requires the group's branch to be gated before each
+  error, sync_cuts reads a register after a cut write, readback_lane_change
+  has read-back blocks fall due while markers wait, and format_snapshot has
+  a FORMAT write land inside an open stream of six events. That last trial
+  reaches a beat of its own only for this seed's event lengths. The reach
+  checks of col_error_idle and readback_lane_change read design names
+  (`u_power_ctrl.o_en`, `u_gls_probe.branch_en` on the netlist,
+  `u_lane_distributor.change_r`), so readback_lane_change fails on the
+  netlist by design.
+- On a clear, `sby_event_order_check` loads its event pointer and stream
+  flags from the select's own rewind registers, and the select's proofs
+  drive no clear, so a wrong rewind point after a clear is caught only by
+  the top-level scoreboard. Its cover of a followed entry seen to its
+  event's end exists only in formal.
+- In the lane distributor's checker, `a_ready_without_block` compares ready
+  with the distributor's own terms and repeats an assertion of the design,
+  and `progress_ok` holds whenever a format change is pending, so no
+  property requires the markers to go out. A distributor that never sent
+  them would be caught only by the testbench drain and its watchdog. This is
+  from reading the checker, not from a planted fault.
+- Planted faults in the shared input-order tracker of the hit-limit and mark
+  checkers (`fv_input_order`) were caught only in the induction step of
+  `limit` and `mark`, which counts as a failure, never as a base-case trace.
+  `limit_wide` and the covers caught neither, and a fault that loosens the
+  order rule passed `unit_event_builder`.
+- Binary-tree mode with one cluster size at a time reaches 83.6 to 83.7 %
+  payload utilization for single pixels and 88.5 to 90.5 % for sizes 2 to 10
+  along eta, with at least 31 events waiting, so a stage ahead of the lanes
+  limits these workloads. Which stage was not measured. The 90 % target is
+  for random clusters, which reach 95.4 %.
+- `top_readout_pace` runs at the nominal two-cycle column latency with no
+  beat gaps and EOC_WATERMARK 16. Its bound is the planned figure 3 +
+  regions + columns with hits, with 2 cycles of testbench slack.
+- `top_clear_busy_units` and its cover points read internal handshakes of
+  `sby_top`, so they do not run on the netlist. A unit counts as busy when
+  its valid is high, a probe is owed, a read is open or a framer is not
+  empty, so a stalled handshake is not told apart from a flowing one. The
+  earlier clear tests never find the lane distributor busy at a clear.
+- `top_utilization_single_sizes` keeps 32 events waiting rather than sending
+  triggers at saturation, to keep its drain short, and takes about 3 minutes
+  on the coverage model.
 - In simulation there is no upset input, so the assertion twins of the TMR
   register's upset properties check the count against the disagree flags.
 - `.ci/run` installs missing tools with apt, but sby, eqy and slang are not
