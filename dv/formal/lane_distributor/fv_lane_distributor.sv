@@ -104,16 +104,9 @@ module fv_lane_distributor
     end
   end
 
-  // DISTRIBUTOR STATE AND FRAMER STORAGE
-  logic dist_change;
-  logic dist_rb_due;
-  logic dist_lane_free;
+  // FRAMER STORAGE
   logic [NUM_LANES-1:0][1:0] framer_count;
   logic [NUM_LANES-1:0][1:0][BLOCK_W:0] framer_entry;
-
-  assign dist_change    = u_distributor.change_r;
-  assign dist_rb_due    = u_distributor.rb_due;
-  assign dist_lane_free = u_distributor.lane_free;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_peek
     assign framer_count[l] = g_lane[l].u_framer.count_r;
@@ -141,9 +134,6 @@ module fv_lane_distributor
       .i_fr_ready      (fr_ready),
       .i_fr_empty      (fr_empty),
       .i_lane_pd       (lane_pd),
-      .i_change        (dist_change),
-      .i_rb_due        (dist_rb_due),
-      .i_lane_free     (dist_lane_free),
       .i_lane_valid    (lane_valid),
       .i_lane_data     (lane_data),
       .i_lane_ctrl     (lane_ctrl),

@@ -21,10 +21,6 @@ module fv_lane_distributor_check
     input logic          [NUM_LANES-1:0]                 i_fr_ready,
     input logic          [NUM_LANES-1:0]                 i_fr_empty,
     input logic          [NUM_LANES-1:0]                 i_lane_pd,
-    // DISTRIBUTOR STATE
-    input logic                                          i_change,
-    input logic                                          i_rb_due,
-    input logic                                          i_lane_free,
     // FRAMERS
     input logic          [NUM_LANES-1:0]                 i_lane_valid,
     input logic          [NUM_LANES-1:0][BLOCK_W-1:0]    i_lane_data,
@@ -435,8 +431,14 @@ module fv_lane_distributor_check
   assign pair_ok = (!entered_r[1] || entered_r[0]) &&
       (!left_r[1] || left_r[0] || lane_r[1] != lane_r[0]);
 
-  // Ready while i_valid is low follows the distributor's own state, never the block.
-  assign idle_ready_ok = i_valid || (i_ready == (!i_change && !i_rb_due && i_lane_free));
+  // Ready while i_valid is low follows what the checker knows is owed, never
+  // the block: no format change owed, no read-back block past its service
+  // period, and room in the framer of the next lane.
+  logic rb_owed;
+
+  assign rb_owed = (rb_pending_r != '0) && (service_r >= i_service_period);
+  assign idle_ready_ok = i_valid || (i_ready == (!change_r && !rb_owed &&
+      i_fr_ready[expect_lane]));
 
   // PROPERTIES
 `ifdef FORMAL
