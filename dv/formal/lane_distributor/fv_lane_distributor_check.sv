@@ -40,6 +40,8 @@ module fv_lane_distributor_check
   localparam int unsigned OCC_W = 3;
   localparam int unsigned SERVICE_W = 8;
   localparam int unsigned RB_W = REG_ADDR_W + REG_DATA_W;
+  localparam int unsigned CHANGE_BOUND = 5;  // ready cycles from a new format to the new deal
+  localparam int unsigned WAIT_W = 3;
   localparam sby_fmt_t RESET_FMT = '{
       lane_code: LANES_1,
       chip_id: '0,
@@ -380,6 +382,7 @@ module fv_lane_distributor_check
   logic progress_ok;
   logic pair_ok;
   logic idle_ready_ok;
+  logic change_progress_ok;
 
   assign accept_pushes = !accept || (data_deal && i_fr_data[0] == i_block.data);
 
@@ -440,6 +443,42 @@ module fv_lane_distributor_check
   assign idle_ready_ok = i_valid || (i_ready == (!change_r && !rb_owed &&
       i_fr_ready[expect_lane]));
 
+  // FORMAT CHANGE PROGRESS
+  // A pending change needs the framers of the old lanes until each has taken
+  // its marker, and then the framer of lane 0 for the first block of the new
+  // deal. Only the cycles in which all of those framers show ready are
+  // counted, and the change must be done by the CHANGE_BOUND-th of them.
+  logic [NUM_LANES-1:0] change_needs;
+  logic change_ready;
+  logic change_done;
+  logic [WAIT_W-1:0] change_wait_r;
+
+  always_comb begin
+    if (!change_r) begin
+      change_needs = old_mask;
+    end else if (marker_seen_r != old_mask) begin
+      change_needs = old_mask & ~marker_seen_r;
+    end else begin
+      change_needs = NUM_LANES'(1) << expect_lane;
+    end
+  end
+
+  assign change_ready = (i_fr_ready & change_needs) == change_needs;
+  assign change_done = change_r && deal;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      change_wait_r <= '0;
+    end else if (!fmt_pending || change_done) begin
+      change_wait_r <= '0;
+    end else if (change_ready && change_wait_r != '1) begin
+      change_wait_r <= change_wait_r + WAIT_W'(1);
+    end
+  end
+
+  assign change_progress_ok = !fmt_pending || change_done ||
+      ((WAIT_W + 1)'(change_wait_r) + (WAIT_W + 1)'(change_ready) < (WAIT_W + 1)'(CHANGE_BOUND));
+
   // PROPERTIES
 `ifdef FORMAL
   logic live_r = 1'b0;
@@ -493,6 +532,8 @@ module fv_lane_distributor_check
   assert property (@(posedge i_clk) !live_r || !i_rst_n || readback_ok);
   a_progress :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || progress_ok);
+  a_change_progress :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || change_progress_ok);
 `else
   a_accept_pushes :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || accept_pushes);
@@ -517,6 +558,9 @@ module fv_lane_distributor_check
       LANES_4 && expect_fmt.lane_code == LANES_1 && occ_r[3] != '0);
   c_readback_after_period :
   cover property (@(posedge i_clk) live_r && i_rst_n && rb_deal && i_valid);
+  c_change_at_bound :
+  cover property (@(posedge i_clk) live_r && i_rst_n && change_done && change_ready &&
+      change_wait_r == WAIT_W'(CHANGE_BOUND - 1));
 `else
   // Outside reset the environment must keep the assumptions of the proofs.
   // The lane code is checked only with a block shown, because the skid
@@ -551,6 +595,8 @@ module fv_lane_distributor_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) readback_ok);
   a_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) progress_ok);
+  a_change_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) change_progress_ok);
   a_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &track_ok);
   a_tracked_pair :
@@ -567,6 +613,9 @@ module fv_lane_distributor_check
       occ_r[3] != '0);
   c_readback_after_period :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) rb_deal && i_valid);
+  c_change_at_bound :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    change_done && change_ready && change_wait_r == WAIT_W'(CHANGE_BOUND - 1));
 
   // EVENT COUNTS
   // Printed at the end of every test, so that a log shows what the
@@ -580,6 +629,8 @@ module fv_lane_distributor_check
   longint tracked_out = 0;
   longint pairs_one_lane = 0;
   longint pairs_two_lanes = 0;
+  longint changes_done = 0;
+  longint changes_at_bound = 0;  // done in the last ready cycle allowed
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -590,6 +641,9 @@ module fv_lane_distributor_check
       changes_with_backlog += longint'(change_r && deal && occ_r != '0);
       four_to_one_with_backlog += longint'(change_r && deal && fmt_r.lane_code == LANES_4 &&
                                            expect_fmt.lane_code == LANES_1 && occ_r[3] != '0);
+      changes_done += longint'(change_done);
+      changes_at_bound += longint'(change_done && change_ready &&
+                                   change_wait_r == WAIT_W'(CHANGE_BOUND - 1));
       for (int t = 0; t < 2; t++) begin
         if (entered_r[t] && !left_r[t] && pop[lane_r[t]] && leave[t]) begin
           tracked_out++;
@@ -609,8 +663,10 @@ module fv_lane_distributor_check
     $write(" (%0d with data waiting), %0d format markers", rb_deals_waiting, markers);
     $write(", %0d format changes with a backlog (%0d from four lanes to one)",
            changes_with_backlog, four_to_one_with_backlog);
-    $display(", %0d tracked blocks out, %0d pairs out in one lane and %0d in two", tracked_out,
-             pairs_one_lane, pairs_two_lanes);
+    $write(", %0d tracked blocks out, %0d pairs out in one lane and %0d in two", tracked_out,
+           pairs_one_lane, pairs_two_lanes);
+    $display(", %0d format changes done (%0d at the bound of %0d ready cycles)", changes_done,
+             changes_at_bound, CHANGE_BOUND);
   end
 `endif
 

@@ -6,6 +6,7 @@ cover
 
 [options]
 prove: mode prove
+# Unbounded, with a format change done within CHANGE_BOUND (5) ready cycles
 readback: mode prove
 track: mode prove
 track: depth 3
