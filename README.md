@@ -202,7 +202,7 @@ The formal checks, with their kind, size and depth:
 |---|---|---|
 | trigger manager | `prove` unbounded (k-induction, depth 3), `reset` bounded at depth 6, `cover` at depth 10, `cover_full` fills all 64 ITAGs and reaches the refusal of the next trigger (depth 68) | full |
 | TMR register | `prove` unbounded (pdr), `cover` at depth 8 | full |
-| lane distributor | `prove` and `readback` unbounded (pdr), `track` unbounded (k-induction, depth 3), `cover` at depth 24 | full |
+| lane distributor | `prove` and `readback` unbounded (pdr), `readback` including a format change that reaches the new deal within 5 cycles in which the framers it needs show ready; `track` unbounded (k-induction, depth 3), `cover` at depth 24 | full |
 | command decoder | `prove` unbounded (pdr), `cover` at depth 12 | full |
 | EoC buffer | `bmc` bounded at depth 9 | full |
 | EoC buffer | `deep_order` and `deep_rest` bounded at depth 11, past the SRAM round trip (step 10); `overflow` and `overflow_no_trunc` bounded at depth 14 and 16, with real drops; covers at depth 12 and 14 | 4 rows, 2 flag rows, 1 prefetch row |
@@ -365,12 +365,15 @@ or a weakness found, with its reason. No test is in
   drive no clear, so a wrong rewind point after a clear is caught only by
   the top-level scoreboard. Its cover of a followed entry seen to its
   event's end exists only in formal.
-- In the lane distributor's checker, `a_ready_without_block` compares ready
-  with the distributor's own terms and repeats an assertion of the design,
-  and `progress_ok` holds whenever a format change is pending, so no
-  property requires the markers to go out. A distributor that never sent
-  them would be caught only by the testbench drain and its watchdog. This is
-  from reading the checker, not from a planted fault.
+- The lane distributor's `a_change_progress` counts only the cycles in which
+  every framer that a pending format change still needs shows ready, and
+  requires the new deal by the fifth of them. It says nothing about a change
+  whose needed framers are never ready together. Its cover at the bound,
+  `c_change_at_bound`, is reached only by the formal cover task.
+  `a_ready_without_block` compares ready, while no block is shown, with the
+  checker's own record of open changes, read-back blocks owed and framer
+  room. It holds the distributor to its exact choice there, so a legal
+  change of that choice would fail it.
 - Planted faults in the shared input-order tracker of the hit-limit and mark
   checkers (`fv_input_order`) were caught only in the induction step of
   `limit` and `mark`, which counts as a failure, never as a base-case trace.
