@@ -246,22 +246,22 @@ module sby_event_builder
       .NUM_GROUPS(NUM_GROUPS),
       .STALL_MAX(3)  // view to queue to select register
   ) u_order_check (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_clear         (i_clear),
-      .i_rw_head       (rw_head),
-      .i_rw_started    (rw_started),
-      .i_rw_stream_open(rw_stream_open),
-      .i_valid         (sel_valid),
-      .i_beat          (sel_beat),
-      .i_itag          (sel_itag),
-      .i_ready         (sel_ready),
-      .i_pick          (pick),
-      .i_pick_group    (pick_group),
-      .i_pick_ent      (i_ent[pick_group][0]),
-      .i_alloc_ptr     (i_alloc_ptr),
-      .i_commit_ptr    (i_commit_ptr),
-      .i_drained       (&i_eoc_empty)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_sent_valid(o_valid),
+      .i_sent_beat (o_beat),
+      .i_sent_ready(i_ready),
+      .i_valid     (sel_valid),
+      .i_beat      (sel_beat),
+      .i_itag      (sel_itag),
+      .i_ready     (sel_ready),
+      .i_pick      (pick),
+      .i_pick_group(pick_group),
+      .i_pick_ent  (i_ent[pick_group][0]),
+      .i_alloc_ptr (i_alloc_ptr),
+      .i_commit_ptr(i_commit_ptr),
+      .i_drained   (&i_eoc_empty)
   );
 
   a_beat_not_empty :

@@ -13,10 +13,12 @@ module sby_event_order_check
     input logic                        i_clk,
     input logic                        i_rst_n,
     input logic                        i_clear,
-    // REWIND POINT AFTER A CLEAR
-    input itagl_t                      i_rw_head,
-    input logic                        i_rw_started,
-    input logic                        i_rw_stream_open,
+    // BUILDER OUTPUT
+    input logic                        i_sent_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sby_beat_t                   i_sent_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                        i_sent_ready,
     // SELECTED BEAT
     input logic                        i_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -33,7 +35,7 @@ module sby_event_order_check
     // EVENT READY TO LEAVE
     input itagl_t                      i_alloc_ptr,
     input itagl_t     [NUM_GROUPS-1:0] i_commit_ptr,
-    input logic                        i_drained          // every stored entry is in view
+    input logic                        i_drained      // every stored entry is in view
 );
 
   localparam int unsigned SEEN_W = 2;
@@ -132,9 +134,56 @@ module sby_event_order_check
     end
   end
 
-  // A clear restarts the tracking from the rewind point. The first region
-  // after it is not compared, because the regions sent before the clear are
-  // not known here.
+  // SENT TRACKING
+  // What has left the builder, including a beat taken in the cycle of a
+  // clear, is all that a clear keeps.
+  logic sent_leave;
+  itagl_t sent_itag_r;
+  itagl_t sent_itag;
+  logic sent_in_event_r;
+  logic sent_in_event;
+  logic sent_stream_open_r;
+  logic sent_stream_open;
+
+  assign sent_leave = i_sent_valid && i_sent_ready;
+
+  always_comb begin
+    sent_itag = sent_itag_r;
+    sent_in_event = sent_in_event_r;
+    sent_stream_open = sent_stream_open_r;
+    for (int k = 0; k < BEAT_SLOTS; k++) begin
+      if (sent_leave && i_sent_beat.slot[k].valid) begin
+        if (i_sent_beat.slot[k].ev_start) begin
+          sent_in_event = 1'b1;
+          sent_stream_open = 1'b1;
+        end
+        if (i_sent_beat.slot[k].ev_end) begin
+          sent_in_event = 1'b0;
+          sent_itag = sent_itag + itagl_t'(1);
+          if (i_sent_beat.slot[k].stream_end) begin
+            sent_stream_open = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_itag_r <= '0;
+      sent_in_event_r <= 1'b0;
+      sent_stream_open_r <= 1'b0;
+    end else begin
+      sent_itag_r <= sent_itag;
+      sent_in_event_r <= sent_in_event;
+      sent_stream_open_r <= sent_stream_open;
+    end
+  end
+
+  // A clear restarts the output tracking from the sent tracking, so the
+  // select must resume with the oldest event whose end has not left the
+  // builder. The first region after it is not compared, because the regions
+  // sent before the clear are not known here.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_itag_r <= '0;
@@ -144,10 +193,10 @@ module sby_event_order_check
       last_qrow_r <= '0;
       stream_open_r <= 1'b0;
     end else if (i_clear) begin
-      out_itag_r <= i_rw_head;
-      in_event_r <= i_rw_started;
+      out_itag_r <= sent_itag;
+      in_event_r <= sent_in_event;
       have_region_r <= 1'b0;
-      stream_open_r <= i_rw_stream_open;
+      stream_open_r <= sent_stream_open;
     end else begin
       out_itag_r <= out_itag;
       in_event_r <= in_event;
