@@ -5,6 +5,7 @@ module fv_event_select
     parameter int unsigned NUM_GROUPS = 2,
     parameter int unsigned WINDOW = 3,  // events allocated ahead of the output
     parameter int unsigned STALL_MAX = 2,  // view to select register
+    parameter bit CLEAR = 1'b0,  // drive clears
     localparam int unsigned GROUP_W_FV = $clog2(NUM_GROUPS)
 ) (
     input logic                             i_clk,
@@ -17,7 +18,8 @@ module fv_event_select
     input logic       [NUM_GROUPS-1:0]      i_show,         // show every held entry
     input logic                             i_watch,        // follow the entry written now
     input logic       [GROUP_W_FV-1:0]      i_watch_group,
-    input logic                             i_ready
+    input logic                             i_ready,
+    input logic                             i_clear
 );
 
   localparam int unsigned BUF_DEPTH = EOC_VIEW;
@@ -41,6 +43,9 @@ module fv_event_select
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] view_valid;
   logic [NUM_GROUPS-1:0][POP_W-1:0] view_pop;
   logic [NUM_GROUPS-1:0] buf_empty;
+  logic clear;
+
+  assign clear = CLEAR && i_clear;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -66,6 +71,10 @@ module fv_event_select
   logic [EPS_W-1:0] sel_eps;
   logic [HIT_LIMIT_W-1:0] sel_hit_limit;
   logic sel_clk_req;
+  itagl_t rw_head;
+  logic rw_started;
+  logic rw_stream_open;
+  logic [EPS_W-1:0] rw_count;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -83,7 +92,7 @@ module fv_event_select
   ) u_select (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_clear         (1'b0),
+      .i_clear         (clear),
       .i_alloc_ptr     (alloc_r),
       .i_cfg           (i_cfg),
       .i_ent_valid     (view_valid),
@@ -95,13 +104,13 @@ module fv_event_select
       .i_eoc_empty     (buf_empty),
       .o_head          (head),
       .o_head_step     (head_step),
-      .i_rw_head       ('0),
-      .i_rw_started    (1'b0),
-      .i_rw_stream_open(1'b0),
-      .i_rw_count      ('0),
-      .i_rw_fmt        ('0),
-      .i_rw_eps        ('0),
-      .i_rw_hit_limit  ('0),
+      .i_rw_head       (rw_head),
+      .i_rw_started    (rw_started),
+      .i_rw_stream_open(rw_stream_open),
+      .i_rw_count      (rw_count),
+      .i_rw_fmt        (i_cfg.fmt),
+      .i_rw_eps        (i_cfg.events_per_stream),
+      .i_rw_hit_limit  (i_cfg.hit_limit),
       .o_valid         (sel_valid),
       .o_beat          (sel_beat),
       .o_itag          (sel_itag),
@@ -149,6 +158,13 @@ module fv_event_select
       wr_qrow_r <= '0;
       shown_r <= '0;
       alloc_r <= '0;
+    end else if (clear) begin
+      // The buffers drop every region and the writers restart at the
+      // allocation pointer. No trigger is allocated in the clear's cycle.
+      buf_count_r <= '0;
+      wr_itag_r <= {NUM_GROUPS{alloc_r}};
+      wr_open_r <= '0;
+      shown_r <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         buf_count_r[g] <= kept[g] + BUF_CNT_W'(i_write[g]);
@@ -176,23 +192,59 @@ module fv_event_select
   end
 
   // EVENTS OUT
+  // The stages behind the select are left out, so whatever leaves the
+  // select has left the builder, and the rewind point is taken from it.
   logic leave;
   logic [ENDS_W-1:0] ends;
+  logic in_event_r;
+  logic in_event_nxt;
+  logic stream_open_r;
+  logic stream_open_nxt;
+  logic [EPS_W-1:0] count_r;
+  logic [EPS_W-1:0] count_nxt;
 
   assign leave = sel_valid && i_ready;
 
   always_comb begin
     ends = '0;
+    in_event_nxt = in_event_r;
+    stream_open_nxt = stream_open_r;
+    count_nxt = count_r;
     for (int k = 0; k < BEAT_SLOTS; k++) begin
-      ends = ends + ENDS_W'(leave && sel_beat.slot[k].valid && sel_beat.slot[k].ev_end);
+      if (leave && sel_beat.slot[k].valid) begin
+        if (sel_beat.slot[k].first_in_stream) begin
+          count_nxt = '0;
+        end
+        if (sel_beat.slot[k].ev_start) begin
+          in_event_nxt = 1'b1;
+          stream_open_nxt = 1'b1;
+          count_nxt = count_nxt + EPS_W'(1);
+        end
+        if (sel_beat.slot[k].ev_end) begin
+          ends = ends + ENDS_W'(1);
+          in_event_nxt = 1'b0;
+          stream_open_nxt = stream_open_nxt && !sel_beat.slot[k].stream_end;
+        end
+      end
     end
   end
+
+  assign rw_head = out_itag_r + itagl_t'(ends);
+  assign rw_started = in_event_nxt;
+  assign rw_stream_open = stream_open_nxt;
+  assign rw_count = count_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_itag_r <= '0;
+      in_event_r <= 1'b0;
+      stream_open_r <= 1'b0;
+      count_r <= '0;
     end else begin
-      out_itag_r <= out_itag_r + itagl_t'(ends);
+      out_itag_r <= rw_head;
+      in_event_r <= in_event_nxt;
+      stream_open_r <= stream_open_nxt;
+      count_r <= count_nxt;
     end
   end
 
@@ -203,10 +255,10 @@ module fv_event_select
   ) u_check (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_clear         (1'b0),
-      .i_sent_valid    (1'b0),
-      .i_sent_beat     ('0),
-      .i_sent_ready    (1'b0),
+      .i_clear         (clear),
+      .i_sent_valid    (sel_valid),
+      .i_sent_beat     (sel_beat),
+      .i_sent_ready    (i_ready),
       .i_valid         (sel_valid),
       .i_beat          (sel_beat),
       .i_itag          (sel_itag),
