@@ -119,7 +119,7 @@ testbenches.
 | Line and branch coverage of the RTL (Verilator's points) | 99.9 % (344 of 344 lines, 401 of 402 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
 | Test plan cover points | 369 of 369 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
-| Formal checks | 29 of 29 tasks pass (9 unbounded proofs, 10 bounded at depth 4 to 16, 10 covers) | all pass | `make formal` |
+| Formal checks | 30 of 30 tasks pass (9 unbounded proofs, 11 bounded at depth 4 to 16, 10 covers) | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 14.9 minutes on the 8 cores beside a layout using 4 of them (lint 12 s, elab 14 s, test 478 s, mutants 271 s, formal 96 s, coverage 23 s); 142 passed, 0 failed. Two cores took 40.2 minutes for the earlier set of 126 checks and have not been timed with the current set | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 290,975 cells, 27,943 flops, 6.33 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,811 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
@@ -207,7 +207,7 @@ The formal checks, with their kind, size and depth:
 | EoC buffer | `bmc` bounded at depth 9 | full |
 | EoC buffer | `deep_order` and `deep_rest` bounded at depth 11, past the SRAM round trip (step 10); `overflow` and `overflow_no_trunc` bounded at depth 14 and 16, with real drops; covers at depth 12 and 14 | 4 rows, 2 flag rows, 1 prefetch row |
 | event builder | `queue` unbounded (k-induction, depth 3): arrival order, each entry leaves once, held count | one full-size queue |
-| event builder | `order` bounded at depth 9: regions in ccol and qrow order within an event, events in ITAG order, nothing after a stream end in a beat; `once` bounded at depth 9: a chosen entry leaves at most once and before its event ends; `progress` bounded at depth 14: with the output ready and the next event complete, the output is empty at most 2 cycles in a row; `cover` at depth 9 | select with 2 groups |
+| event builder | `order` bounded at depth 9: regions in ccol and qrow order within an event, events in ITAG order, nothing after a stream end in a beat; `order_clear` the same with clears in any cycle, bounded at depth 9; `once` bounded at depth 9: a chosen entry leaves at most once and before its event ends; `progress` bounded at depth 14: with the output ready and the next event complete, the output is empty at most 2 cycles in a row; `cover` at depth 9 | select with 2 groups |
 | event builder, hit-limit stage | `limit` unbounded (k-induction, depth 3) against a reference with a per-event hit counter: dropped regions, truncation flags, configuration snapshot, handshake, no beat with two streams; `limit_wide` bounded at depth 4 for every 16-bit limit; `limit_cover` at depth 5 | hit limits 0 to 31 in the proof, no clear |
 | event builder, mark stage | `mark` unbounded (k-induction, depth 3): islast, isneighbor and first in ccol against a reference with the previous surviving region, across beats, the retire count and the hit-limit strobe; `mark_cover` at depth 5 | no clear |
 
@@ -301,7 +301,7 @@ or a weakness found, with its reason. No test is in
   prefetch realignment.
 - The event builder's select proofs are bounded (depth 9, and 14 for
   progress), at 2 groups with at most 2 or 3 events in the select, a
-  constant configuration and no clear. The queue and the select are proved
+  constant configuration and no clear except in `order_clear`. The queue and the select are proved
   apart, the select assuming the head flags that the queue is proved to
   give. In simulation the progress property counts only while every EoC
   buffer is empty, with a bound of 3 cycles, and the rule that a followed
@@ -360,11 +360,14 @@ or a weakness found, with its reason. No test is in
   (`u_power_ctrl.o_en`, `u_gls_probe.branch_en` on the netlist,
   `u_lane_distributor.change_r`), so readback_lane_change fails on the
   netlist by design.
-- On a clear, `sby_event_order_check` loads its event pointer and stream
-  flags from the select's own rewind registers, and the select's proofs
-  drive no clear, so a wrong rewind point after a clear is caught only by
-  the top-level scoreboard. Its cover of a followed entry seen to its
-  event's end exists only in formal.
+- On a clear, `sby_event_order_check` restarts from what it has seen leave
+  the builder, and `order_clear` checks order across clears only with the
+  later stages left out, bounded at depth 9 (about six cycles of output),
+  with no trigger allocated in a clear's cycle. The top-level clear tests do
+  not reach a clear in the same cycle as an output beat that ends an event,
+  and the first region after a clear is not compared with the regions sent
+  before it. The checker's cover of a followed entry seen to its event's end
+  exists only in formal, and no cover task drives a clear.
 - The lane distributor's `a_change_progress` counts only the cycles in which
   every framer that a pending format change still needs shows ready, and
   requires the new deal by the fifth of them. It says nothing about a change
