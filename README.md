@@ -117,7 +117,7 @@ testbenches.
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.40 (3.29 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | Line and branch coverage of the RTL (Verilator's points) | 99.9 % (344 of 344 lines, 401 of 402 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
-| Test plan cover points | 369 of 369 hit, none excluded | all hit or listed | `make coverage` |
+| Test plan cover points | 384 of 384 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 30 of 30 tasks pass (9 unbounded proofs, 11 bounded at depth 4 to 16, 10 covers) | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 14.9 minutes on the 8 cores beside a layout using 4 of them (lint 12 s, elab 14 s, test 478 s, mutants 271 s, formal 96 s, coverage 23 s); 142 passed, 0 failed. Two cores took 40.2 minutes for the earlier set of 126 checks and have not been timed with the current set | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
@@ -242,8 +242,8 @@ or a weakness found, with its reason. No test is in
 - The EoC buffer's layout meets hold at the slow corner by only 0.002 ns.
 - Some layouts were taken on earlier commits. Their RTL differs from the
   current RTL only in the simulation-only assertion sections of the command
-  decoder and the TMR register, so the synthesized logic of every laid-out
-  unit is the same.
+  decoder, the TMR register and the event builder, so the synthesized logic
+  of every laid-out unit is the same.
 - Whole-block timing is before placement, with zero wire length and an
   ideal clock (no clock tree, no gating-cell delay), so placement will use
   part of the +3.71 ns. The figure `make synth` prints before buffering is
