@@ -120,7 +120,7 @@ testbenches.
 | Test plan cover points | 384 of 384 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 30 of 30 tasks pass (9 unbounded proofs, 11 bounded at depth 4 to 16, 10 covers) | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 23.7 minutes on the 8 cores beside two layouts using 4 threads each (lint 13 s, elab 15 s, test 914 s, mutants 341 s, formal 114 s, coverage 26 s); 151 passed, 0 failed. Two cores took 40.2 minutes for the earlier set of 126 checks and have not been timed with the current set, which has 17 more top-level tests | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 23.7 minutes on the 8 cores beside two layouts using 4 threads each (lint 13 s, elab 15 s, test 914 s, mutants 341 s, formal 114 s, coverage 26 s); 151 passed, 0 failed. Two cores took 40.2 minutes for the earlier set of 126 checks and have not been timed with the current set of 151 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 290,975 cells, 27,943 flops, 6.33 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,811 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
