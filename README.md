@@ -128,6 +128,8 @@ testbenches.
 | Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers (5.72 sequential, 0.42 combinational, 0.45 clock), 43.1 mW at 1e-3 (30.4, 10.0, 2.26), 100 % of 1,005,790 cell pins annotated from the VCD | reported | `make power` |
+| Clock insertion delay of the unit layouts, clock port to flops and SRAM macros | 0.24 to 0.80 ns slow, 0.10 to 0.38 ns fast (12 laid-out units) | none | `make pnr` (sign-off) |
+| Wire margin left between units after the layouts' insertion delays, unit clock ports fed at one time | the 27 of 40 connections with both units laid out: data 1.00 ns, clock requests 0.33 ns slow and 0.72 ns fast, hold at least +0.25 ns | at least 0 | `make pnr` (`syn/port_budgets.py --layouts`) |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 12 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the stream assembler and event builder are not laid out (see known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
