@@ -130,7 +130,7 @@ testbenches.
 | Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers (5.72 sequential, 0.42 combinational, 0.45 clock), 43.1 mW at 1e-3 (30.4, 10.0, 2.26), 100 % of 1,005,790 cell pins annotated from the VCD | reported | `make power` |
 | Clock insertion delay of the unit layouts, clock port to flops and SRAM macros | 0.24 to 0.80 ns slow, 0.10 to 0.38 ns fast (12 laid-out units) | none | `make pnr` (sign-off) |
 | Wire margin left between units after the layouts' insertion delays, unit clock ports fed at one time | the 27 of 40 connections with both units laid out: data 1.00 ns, clock requests 0.33 ns slow and 0.72 ns fast, hold at least +0.25 ns | at least 0 | `make pnr` (`syn/port_budgets.py --layouts`) |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 12 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the stream assembler and event builder are not laid out (see known issues) | every unit passes | `make pnr` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 12 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the layouts of the stream assembler and of the event builder at two groups did not finish detailed routing (see known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
 
@@ -233,14 +233,27 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass. Two units have no finished layout.
-  The stream assembler
-  (39,437 cells) was started and stopped in detailed routing, to free the
-  machine. The full event builder synthesizes to 173,971 cells in the layout
-  flow, so `make pnr` lays it out at two column groups
-  (`event_builder_reduced`, `NUM_GROUPS` = 2), and that layout has not run.
-  Detailed routing on this machine took 30 minutes to 1.5 hours for units
-  of 3,500 to 15,000 cells, most of it in the first router passes.
+- Layout. `make pnr` does not pass, because two units have no finished
+  layout. The stream assembler (40,237 cells in the layout flow) and the
+  event builder at two column groups (`event_builder_reduced`,
+  `NUM_GROUPS` = 2, 42,356 cells; the full builder is 173,971 cells in the
+  flow, too large for one run) were placed, clock-tree synthesized and
+  globally routed against the current SDC's predecessor, which differs only
+  in the retire-count budgets. The stream assembler showed +2.45 ns of setup
+  slack after clock tree synthesis and +2.21 ns after global routing. The
+  builder showed +0.02 ns after clock tree synthesis on the path from
+  `i_ready` to `o_retire_cnt`, which moved the retire-count budgets, and
+  0.00 ns after global routing on the path from `i_ent_valid` to `o_pop`,
+  with no hold violation. Neither had finished detailed routing 3 hours
+  after its start, on 4 threads each: the stream assembler's router passes ended with 38,603, 23,018 and
+  21,156 violations (about 30 to 58 minutes each), and the builder's first
+  pass with 51,474 after 68 minutes. Units of 3,500 to 15,000 cells routed
+  in 30 minutes to 1.5 hours.
+- The event builder's layout path from `i_ent_valid` to `o_pop` has a
+  2.5 ns budget and reached exactly 0.00 ns of slack after global routing.
+  The EoC buffer's layout keeps 0.99 ns of setup slack on `i_pop`, so 0.5 ns
+  of that pair's budget could move to the builder if its routed layout
+  misses there.
 - The EoC buffer's layout meets hold at the slow corner by only 0.002 ns.
 - Some layouts were taken on earlier commits. Their RTL differs from the
   current RTL only in the simulation-only assertion sections of the command
