@@ -235,20 +235,21 @@ or a weakness found, with its reason. No test is in
 
 - Layout. `make pnr` does not pass, because two units have no finished
   layout. The stream assembler (40,237 cells in the layout flow) and the
-  event builder at two column groups (`event_builder_reduced`,
-  `NUM_GROUPS` = 2, 42,356 cells; the full builder is 173,971 cells in the
-  flow, too large for one run) were placed, clock-tree synthesized and
-  globally routed against the current SDC's predecessor, which differs only
-  in the retire-count budgets. The stream assembler showed +2.45 ns of setup
-  slack after clock tree synthesis and +2.21 ns after global routing. The
-  builder showed +0.02 ns after clock tree synthesis on the path from
-  `i_ready` to `o_retire_cnt`, which moved the retire-count budgets, and
-  0.00 ns after global routing on the path from `i_ent_valid` to `o_pop`,
-  with no hold violation. Neither had finished detailed routing 3 hours
-  after its start, on 4 threads each: the stream assembler's router passes ended with 38,603, 23,018 and
-  21,156 violations (about 30 to 58 minutes each), and the builder's first
-  pass with 51,474 after 68 minutes. Units of 3,500 to 15,000 cells routed
-  in 30 minutes to 1.5 hours.
+  event builder at two column groups (`event_builder_reduced`, `NUM_GROUPS`
+  = 2, 42,356 cells; the full builder is 173,971 cells in the flow, too
+  large for one run) were placed, clock-tree synthesized and globally routed
+  against the current SDC's predecessor, which differs only in the retire-
+  count budgets. The stream assembler showed +2.45 ns of setup slack after
+  clock tree synthesis and +2.21 ns after global routing. The builder showed
+  +0.02 ns after clock tree synthesis on the path from `i_ready` to
+  `o_retire_cnt`, which moved the retire-count budgets, and 0.00 ns after
+  global routing on the path from `i_ent_valid` to `o_pop`, with no hold
+  violation. Neither had finished detailed routing 3 hours 20 minutes after
+  its start, on 4 threads each. The stream assembler's first four router
+  passes ended with 38,603, 23,018, 21,156 and 2,784 violations (26 to 58
+  minutes each), and the builder's first two with 51,474 (68 minutes) and
+  33,764 (48 minutes). Units of 3,500 to 15,000 cells routed in 30 minutes
+  to 1.5 hours.
 - The event builder's layout path from `i_ent_valid` to `o_pop` has a
   2.5 ns budget and reached exactly 0.00 ns of slack after global routing.
   The EoC buffer's layout keeps 0.99 ns of setup slack on `i_pop`, so 0.5 ns
