@@ -236,12 +236,12 @@ or a weakness found, with its reason. No test is in
 - Layout. `make pnr` does not pass, because two units have no finished
   layout. The stream assembler (40,237 cells in the layout flow) and the
   event builder at two column groups (`event_builder_reduced`, `NUM_GROUPS`
-  = 2, 42,356 cells; the full builder is 173,971 cells in the flow, too
-  large for one run) were placed, clock-tree synthesized and globally routed
-  against the current SDC's predecessor, which differs only in the retire-
-  count budgets. The stream assembler showed +2.45 ns of setup slack after
-  clock tree synthesis and +2.21 ns after global routing. The builder showed
-  +0.02 ns after clock tree synthesis on the path from `i_ready` to
+  2, 42,356 cells; the full builder is 173,971 cells in the flow, too large
+  for one run) were placed, clock-tree synthesized and globally routed
+  against the current SDC's predecessor, which differs only in the
+  retire-count budgets. The stream assembler showed +2.45 ns of setup slack
+  after clock tree synthesis and +2.21 ns after global routing. The builder
+  showed +0.02 ns after clock tree synthesis on the path from `i_ready` to
   `o_retire_cnt`, which moved the retire-count budgets, and 0.00 ns after
   global routing on the path from `i_ent_valid` to `o_pop`, with no hold
   violation. Neither had finished detailed routing 3 hours 20 minutes after
