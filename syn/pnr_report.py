@@ -49,6 +49,11 @@ COLUMNS = (
 )
 
 
+def sdc_hash(path):
+    """Sign-off files are named by this hash of the SDC, as in syn/pnr.sh."""
+    return hashlib.sha1(path.read_bytes()).hexdigest()[:8]
+
+
 def read_text(path):
     try:
         return path.read_text().strip()
@@ -275,7 +280,7 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
     try:
-        sdc_key = hashlib.sha1(args.sdc.read_bytes()).hexdigest()[:8]
+        sdc_key = sdc_hash(args.sdc)
     except OSError as error:
         print(f"pnr: FAIL, no SDC: {error}")
         return 1

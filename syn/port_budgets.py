@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 
 import argparse
-import hashlib
 import re
 import sys
 from pathlib import Path
@@ -120,7 +119,7 @@ def port_range(latency, port, corner):
 
 
 def clock_margins(args, connections, gated):
-    sdc_key = hashlib.sha1(args.sdc.read_bytes()).hexdigest()[:8]
+    sdc_key = pnr_report.sdc_hash(args.sdc)
     sdc = read_sdc(args.sdc, ("clk_period", "glue_allowance", "input_min_delay", "output_min_delay"))
     hold_gap = -sdc["output_min_delay"] - sdc["input_min_delay"]
     problems = []
