@@ -30,8 +30,10 @@ sram_keepout_area=172000  # um^2, the macro with its 40 um placement halo
 min_sram_core_side=900    # um, the 784 um macro and both halos
 
 # The tag table's four read ports each select from all 64 voted entries, so
-# the trigger manager gets a sparser core to give those wires room.
-declare -A unit_utilization=([trigger_mgr]=0.30)
+# the trigger manager gets a sparser core to give those wires room. The
+# stream assembler's merge shifters were still at 2,784 router violations
+# after four passes on the common core, so it is spread the same way.
+declare -A unit_utilization=([trigger_mgr]=0.30 [stream_assembler]=0.30)
 
 # ARGUMENTS
 mode=layout

@@ -24,9 +24,10 @@ endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
-# The trigger manager's read multiplexers routed with thousands of violations
-# at the common density, so its cells are spread over a sparser core.
-ifeq ($(SBY_UNIT),trigger_mgr)
+# The trigger manager's read multiplexers and the stream assembler's merge
+# shifters routed with thousands of violations at the common density, so
+# their cells are spread over a sparser core.
+ifneq ($(filter trigger_mgr stream_assembler,$(SBY_UNIT)),)
 export PLACE_DENSITY = 0.42
 endif
 
