@@ -1,4 +1,4 @@
-// Event builder: entry queues, then admission, hit limit and marks in three pipeline stages.
+// Event builder: admission from the EoC views, hit limit and marks in three pipeline stages.
 module sby_event_builder
   import sby_pkg::*;
 #(
@@ -32,16 +32,8 @@ module sby_event_builder
     output logic                                      o_clk_req
 );
 
-  // QUEUE TO SELECT
-  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] queue_valid;
-  sby_entry_t [NUM_GROUPS-1:0][EOC_VIEW-1:0] queue_ent;
-  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] queue_at_head;
-  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] queue_at_next;
-  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] queue_pop;
-  logic [NUM_GROUPS-1:0] queue_empty;
-  logic [NUM_GROUPS-1:0] queue_clk_req;
-  itagl_t head;
-  logic [1:0] head_step;
+  // SELECT TO BUFFERS
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] sel_pop;
 
   // SELECT TO LIMIT
   logic sel_valid;
@@ -74,28 +66,24 @@ module sby_event_builder
   logic lim_clk_req;
   logic mark_clk_req;
 
-  // ENTRY QUEUES
-  // With six entries a group refills while the select drains it, so one
-  // long segment still gives about three regions per cycle.
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_queue
-    sby_event_queue u_queue (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_clear     (i_clear),
-        .i_head      (head),
-        .i_head_step (head_step),
-        .i_view_valid(i_ent_valid[g]),
-        .i_view      (i_ent[g]),
-        .o_view_pop  (o_pop[g]),
-        .i_eoc_empty (i_eoc_empty[g]),
-        .o_valid     (queue_valid[g]),
-        .o_ent       (queue_ent[g]),
-        .o_at_head   (queue_at_head[g]),
-        .o_at_next   (queue_at_next[g]),
-        .i_pop       (queue_pop[g]),
-        .o_empty     (queue_empty[g]),
-        .o_clk_req   (queue_clk_req[g])
-    );
+  // POP COUNT
+  // The select pops a prefix of each view, so the count is a few ORs
+  logic [NUM_GROUPS-1:0][EOC_VIEW:1] pop_is;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int p = 1; p < EOC_VIEW; p++) begin
+        pop_is[g][p] = sel_pop[g][p-1] && !sel_pop[g][p];
+      end
+      pop_is[g][EOC_VIEW] = sel_pop[g][EOC_VIEW-1];
+
+      o_pop[g] = '0;
+      for (int p = 1; p <= EOC_VIEW; p++) begin
+        if (pop_is[g][p]) begin
+          o_pop[g] = o_pop[g] | POP_W'(p);
+        end
+      end
+    end
   end
 
   sby_event_select #(
@@ -106,15 +94,11 @@ module sby_event_builder
       .i_clear         (i_clear),
       .i_alloc_ptr     (i_alloc_ptr),
       .i_cfg           (i_cfg),
-      .i_ent_valid     (queue_valid),
-      .i_ent           (queue_ent),
-      .i_at_head       (queue_at_head),
-      .i_at_next       (queue_at_next),
-      .o_pop           (queue_pop),
+      .i_ent_valid     (i_ent_valid),
+      .i_ent           (i_ent),
+      .o_pop           (sel_pop),
       .i_commit_ptr    (i_commit_ptr),
-      .i_eoc_empty     (queue_empty),
-      .o_head          (head),
-      .o_head_step     (head_step),
+      .i_eoc_empty     (i_eoc_empty),
       .i_rw_head       (rw_head),
       .i_rw_started    (rw_started),
       .i_rw_stream_open(rw_stream_open),
@@ -181,7 +165,7 @@ module sby_event_builder
       .o_clk_req        (mark_clk_req)
   );
 
-  assign o_clk_req = (|queue_clk_req) || sel_clk_req || lim_clk_req || mark_clk_req;
+  assign o_clk_req = sel_clk_req || lim_clk_req || mark_clk_req;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -223,9 +207,9 @@ module sby_event_builder
   end
 
   // SELECT ORDER
-  // The followed entry is the first region popped from an EoC buffer, and
-  // progress is counted only while every EoC buffer is empty, so that the
-  // head event's entries are all in the queues.
+  // The followed entry is the first region popped from an EoC buffer into
+  // the select's output register. Progress is counted only while every EoC
+  // buffer is empty, so that the next event has no entry left to wait for.
   localparam int unsigned PICK_GROUP_W = $clog2(NUM_GROUPS);
 
   logic pick;
@@ -235,7 +219,7 @@ module sby_event_builder
     pick = 1'b0;
     pick_group = '0;
     for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if ((o_pop[g] != '0) && !i_ent[g][0].flag_only) begin
+      if (sel_pop[g][0] && !i_ent[g][0].flag_only) begin
         pick = 1'b1;
         pick_group = PICK_GROUP_W'(g);
       end
@@ -244,7 +228,7 @@ module sby_event_builder
 
   sby_event_order_check #(
       .NUM_GROUPS(NUM_GROUPS),
-      .STALL_MAX(3)  // view to queue to select register
+      .STALL_MAX(2)  // view to select register
   ) u_order_check (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

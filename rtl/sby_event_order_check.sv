@@ -6,7 +6,7 @@ module sby_event_order_check
     // keeps the package names.
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_GROUPS = sby_pkg::NUM_GROUPS,
-    parameter int unsigned STALL_MAX = 3,  // empty output cycles allowed
+    parameter int unsigned STALL_MAX = 2,  // empty output cycles allowed
     localparam int unsigned GROUP_W = $clog2(NUM_GROUPS)
     /* verilator lint_on VARHIDDEN */
 ) (

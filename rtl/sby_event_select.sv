@@ -20,13 +20,9 @@ module sby_event_select
     // END-OF-COLUMN VIEW
     input  logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_ent_valid,
     input  sby_entry_t [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_ent,
-    input  logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_at_head,
-    input  logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_at_next,
     output logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] o_pop,
     input  itagl_t     [ NUM_GROUPS-1:0]               i_commit_ptr,
     input  logic       [ NUM_GROUPS-1:0]               i_eoc_empty,
-    output itagl_t                                     o_head,
-    output logic       [            1:0]               o_head_step,
     // REWIND POINT AFTER A CLEAR
     input  itagl_t                                     i_rw_head,
     input  logic                                       i_rw_started,
@@ -114,6 +110,10 @@ module sby_event_select
   assign third_cleared = cleared[1] && (third_itag != boundary_r);
 
   // VIEW DECODE
+  // The head flags are plain compares with the registered head, and sit on
+  // the path from the view to the pop.
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] at_head;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] at_next;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] ended_before;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] entry_seg_last;
   logic [NUM_GROUPS-1:0][  CCOL_W-1:0] group_ccol;
@@ -122,6 +122,8 @@ module sby_event_select
     for (int g = 0; g < NUM_GROUPS; g++) begin
       group_ccol[g] = CCOL_W'(g * CCOL_PER_GROUP + 1);
       for (int j = 0; j < EOC_VIEW; j++) begin
+        at_head[g][j] = i_ent[g][j].itag == way_itag[0];
+        at_next[g][j] = i_ent[g][j].itag == way_itag[1];
         ended_before[g][j] = 1'b0;
         for (int i = 0; i < j; i++) begin
           ended_before[g][j] = ended_before[g][j] | (i_ent_valid[g][i] && i_ent[g][i].seg_end);
@@ -171,7 +173,7 @@ module sby_event_select
       .i_usable      ({NUM_GROUPS{1'b1}}),
       .i_base        ('0),
       .i_ent_valid   (i_ent_valid),
-      .i_owned       (i_at_head),
+      .i_owned       (at_head),
       .i_ent         (i_ent),
       .i_ended_before(ended_before),
       .i_passed      (passed[0]),
@@ -194,7 +196,7 @@ module sby_event_select
   // without waiting for the head walk's picks.
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      head_front[g] = i_ent_valid[g][0] && i_at_head[g][0] && (GROUP_W'(g) >= group_r);
+      head_front[g] = i_ent_valid[g][0] && at_head[g][0] && (GROUP_W'(g) >= group_r);
     end
   end
 
@@ -252,7 +254,7 @@ module sby_event_select
       .i_usable      (~head_front),
       .i_base        (next_base),
       .i_ent_valid   (i_ent_valid),
-      .i_owned       (i_at_next),
+      .i_owned       (at_next),
       .i_ent         (i_ent),
       .i_ended_before(ended_before),
       .i_passed      (passed[1]),
@@ -349,19 +351,7 @@ module sby_event_select
     end
   end
 
-  // HEAD STEP
-  // The queues keep each entry's head and next flags, and move them by this
-  // step when the head advances.
-  always_comb begin
-    o_head_step = 2'd0;
-    if (fire && done[0]) begin
-      o_head_step = (walk_f && done[1]) ? 2'd2 : 2'd1;
-    end
-  end
-
-  assign o_head = head_r;
-
-  assign eps_nxt = beat_eps;
+  assign eps_nxt   = beat_eps;
   assign limit_nxt = beat_limit;
 
   // NEXT STATE
@@ -510,6 +500,16 @@ module sby_event_select
   assign next_total_count = SLOT_CNT_W'($countones(next_total));
   assign next_base_count  = SLOT_CNT_W'($countones(next_base));
 
+  // Events the head passes, one per event that ends in the beat
+  logic [1:0] head_step;
+
+  always_comb begin
+    head_step = 2'd0;
+    if (fire && done[0]) begin
+      head_step = (walk_f && done[1]) ? 2'd2 : 2'd1;
+    end
+  end
+
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_check
     for (genvar j = 1; j < EOC_VIEW; j++) begin : g_entry
       a_view_prefix :
@@ -517,10 +517,10 @@ module sby_event_select
           i_ent_valid[g][j] |-> i_ent_valid[g][j-1]);
       a_head_prefix :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (i_ent_valid[g][j] && i_at_head[g][j]) |-> i_at_head[g][j-1]);
+          (i_ent_valid[g][j] && at_head[g][j]) |-> at_head[g][j-1]);
       a_next_prefix :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (i_ent_valid[g][j] && i_at_next[g][j] && !head_front[g]) |-> i_at_next[g][j-1]);
+          (i_ent_valid[g][j] && at_next[g][j] && !head_front[g]) |-> at_next[g][j-1]);
       a_pop_prefix :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop[g][j] |-> o_pop[g][j-1]);
     end
@@ -578,7 +578,7 @@ module sby_event_select
 
   a_head_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_clear |-> (head_nxt == (head_r + itagl_t'(o_head_step))));
+      !i_clear |-> (head_nxt == (head_r + itagl_t'(head_step))));
 
   a_alloc_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -72,9 +72,14 @@ module sby_event_walk
       // so the region flags already are the unary count.
       seg_regions[g] = FILL_W'(is_region[g]);
       shown[g] = mine[g][0];
-      seg_empty[g] = !shown[g] && i_passed[g] && (i_eoc_empty[g] || i_ent_valid[g][0]);
+      seg_empty[g] = !shown[g] && (i_eoc_empty[g] || i_ent_valid[g][0]);
       skip[g] = GROUP_W'(g) < i_first_group;
-      decided[g] = skip[g] || (i_usable[g] && (seg_empty[g] || (shown[g] && seg_done[g])));
+
+      // A shown segment end also waits for the committed pointer, so the head
+      // never passes a group's committed pointer, and the equality tests on
+      // that pointer stay valid.
+      decided[g] = skip[g] ||
+          (i_usable[g] && i_passed[g] && (seg_empty[g] || (shown[g] && seg_done[g])));
     end
   end
 

@@ -8,7 +8,6 @@ rtl/sby_trigger_mgr.sv
 rtl/sby_regs.sv
 rtl/sby_col_seq.sv
 rtl/sby_eoc_buffer.sv
-rtl/sby_event_queue.sv
 rtl/sby_event_walk.sv
 rtl/sby_event_select.sv
 rtl/sby_event_limit.sv

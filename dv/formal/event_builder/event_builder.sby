@@ -1,5 +1,4 @@
 [tasks]
-queue
 order
 order_clear
 once
@@ -7,8 +6,6 @@ progress
 cover
 
 [options]
-queue: mode prove
-queue: depth 3
 order: mode bmc
 order: depth 9
 order_clear: mode bmc
@@ -21,7 +18,6 @@ cover: mode cover
 cover: depth 9
 
 [engines]
-queue: smtbmc yices
 order: abc bmc3
 order_clear: abc bmc3
 once: abc bmc3
@@ -29,20 +25,16 @@ progress: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-queue: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_queue.sv fv_event_queue.sv --top fv_event_queue
-queue: prep -top fv_event_queue
 order: read_slang -D SYNTHESIS -D FORMAL -D FV_ORDER sby_pkg.sv sby_event_walk.sv sby_event_select.sv sby_event_order_check.sv fv_event_select.sv --top fv_event_select
 order_clear: read_slang -D SYNTHESIS -D FORMAL -D FV_ORDER -G CLEAR=1 sby_pkg.sv sby_event_walk.sv sby_event_select.sv sby_event_order_check.sv fv_event_select.sv --top fv_event_select
 once: read_slang -D SYNTHESIS -D FORMAL -D FV_ONCE -G WINDOW=2 sby_pkg.sv sby_event_walk.sv sby_event_select.sv sby_event_order_check.sv fv_event_select.sv --top fv_event_select
 progress: read_slang -D SYNTHESIS -D FORMAL -D FV_PROGRESS sby_pkg.sv sby_event_walk.sv sby_event_select.sv sby_event_order_check.sv fv_event_select.sv --top fv_event_select
 cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_event_walk.sv sby_event_select.sv sby_event_order_check.sv fv_event_select.sv --top fv_event_select
-~queue: prep -top fv_event_select
+prep -top fv_event_select
 
 [files]
 ../../../rtl/sby_pkg.sv
-../../../rtl/sby_event_queue.sv
 ../../../rtl/sby_event_walk.sv
 ../../../rtl/sby_event_select.sv
 ../../../rtl/sby_event_order_check.sv
 fv_event_select.sv
-fv_event_queue.sv

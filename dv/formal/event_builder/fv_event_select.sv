@@ -57,13 +57,9 @@ module fv_event_select
   end
 
   // DUT
-  // The entry queue is proved on its own, so the select reads the buffer
-  // model directly, with the head flags the queue guarantees.
-  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] view_at_head;
-  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] view_at_next;
+  // The select reads the buffer model's view as it reads the EoC buffers,
+  // and forms the head flags itself.
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] sel_pop;
-  itagl_t head;
-  logic [1:0] head_step;
   logic sel_valid;
   sby_beat_t sel_beat;
   itagl_t [BEAT_SLOTS-1:0] sel_itag;
@@ -80,8 +76,6 @@ module fv_event_select
     for (int g = 0; g < NUM_GROUPS; g++) begin
       view_pop[g] = '0;
       for (int j = 0; j < EOC_VIEW; j++) begin
-        view_at_head[g][j] = buf_r[g][j].itag == head;
-        view_at_next[g][j] = buf_r[g][j].itag == (head + itagl_t'(1));
         view_pop[g] = view_pop[g] + POP_W'(sel_pop[g][j]);
       end
     end
@@ -97,13 +91,9 @@ module fv_event_select
       .i_cfg           (i_cfg),
       .i_ent_valid     (view_valid),
       .i_ent           (buf_r),
-      .i_at_head       (view_at_head),
-      .i_at_next       (view_at_next),
       .o_pop           (sel_pop),
       .i_commit_ptr    (wr_itag_r),
       .i_eoc_empty     (buf_empty),
-      .o_head          (head),
-      .o_head_step     (head_step),
       .i_rw_head       (rw_head),
       .i_rw_started    (rw_started),
       .i_rw_stream_open(rw_stream_open),
