@@ -27,6 +27,15 @@ set_output_delay -clock i_clk -min $output_min_delay [all_outputs]
 # latency, near 1 ns, counts against its outputs and for its inputs. The voted
 # outputs of the triplicated registers keep 2.0 ns, since their voter takes about
 # 1 ns before placement. Only the maximum delay moves, the minimum stays as above.
+#
+# The event builder's select reads the EoC views without a register and returns
+# its pop in the same cycle. The builder's o_pop gets 9.5 ns, so the compare of
+# the view ITAGLs with the head, the select and the pop count have 8.5 + 9.5 -
+# 12.5 = 5.5 ns from the view, while the EoC buffer keeps 3.0 ns for its view
+# mux and 2.0 ns for the pointer and count update behind its pop input. The
+# entries (i_ent) get the budget of their valid bits, because their ITAGLs and
+# segment flags reach the pop. The empty flags keep 8.5 ns, which gives them the
+# same 5.5 ns to the pop.
 set glue_allowance 0.5
 set port_budgets {
   sby_cmd_decoder {
@@ -35,10 +44,11 @@ set port_budgets {
   }
   sby_event_builder {
     i_ent_valid 8.5
+    i_ent 8.5
     i_eoc_empty 8.5
     i_tag_rd_tag 5.0
     i_ready 9.0
-    o_pop 6.5
+    o_pop 9.5
     o_retire_cnt 5.5
     o_hit_limit_trunc 7.0
     o_valid 4.0
