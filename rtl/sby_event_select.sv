@@ -110,20 +110,26 @@ module sby_event_select
   assign third_cleared = cleared[1] && (third_itag != boundary_r);
 
   // VIEW DECODE
-  // The head flags are plain compares with the registered head, and sit on
-  // the path from the view to the pop.
+  // Only the first entry of each view is compared with the head, and the
+  // compare sits on the path from the view to the pop. The entries before a
+  // view's first segment end share that entry's ITAGL, and a walk takes no
+  // entry past the end, so they all get the first entry's flags.
+  logic [NUM_GROUPS-1:0] front_head;
+  logic [NUM_GROUPS-1:0] front_next;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] at_head;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] at_next;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] ended_before;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] entry_seg_last;
-  logic [NUM_GROUPS-1:0][  CCOL_W-1:0] group_ccol;
+  logic [NUM_GROUPS-1:0][CCOL_W-1:0] group_ccol;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       group_ccol[g] = CCOL_W'(g * CCOL_PER_GROUP + 1);
+      front_head[g] = i_ent[g][0].itag == way_itag[0];
+      front_next[g] = i_ent[g][0].itag == way_itag[1];
       for (int j = 0; j < EOC_VIEW; j++) begin
-        at_head[g][j] = i_ent[g][j].itag == way_itag[0];
-        at_next[g][j] = i_ent[g][j].itag == way_itag[1];
+        at_head[g][j] = front_head[g];
+        at_next[g][j] = front_next[g];
         ended_before[g][j] = 1'b0;
         for (int i = 0; i < j; i++) begin
           ended_before[g][j] = ended_before[g][j] | (i_ent_valid[g][i] && i_ent[g][i].seg_end);
@@ -500,6 +506,19 @@ module sby_event_select
   assign next_total_count = SLOT_CNT_W'($countones(next_total));
   assign next_base_count  = SLOT_CNT_W'($countones(next_base));
 
+  // Flags of every entry from its own compare
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] entry_head;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] entry_next;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int j = 0; j < EOC_VIEW; j++) begin
+        entry_head[g][j] = i_ent[g][j].itag == way_itag[0];
+        entry_next[g][j] = i_ent[g][j].itag == way_itag[1];
+      end
+    end
+  end
+
   // Events the head passes, one per event that ends in the beat
   logic [1:0] head_step;
 
@@ -517,10 +536,13 @@ module sby_event_select
           i_ent_valid[g][j] |-> i_ent_valid[g][j-1]);
       a_head_prefix :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (i_ent_valid[g][j] && at_head[g][j]) |-> at_head[g][j-1]);
+          (i_ent_valid[g][j] && entry_head[g][j]) |-> entry_head[g][j-1]);
       a_next_prefix :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (i_ent_valid[g][j] && at_next[g][j] && !head_front[g]) |-> at_next[g][j-1]);
+          (i_ent_valid[g][j] && entry_next[g][j] && !head_front[g]) |-> entry_next[g][j-1]);
+      a_segment_itag :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (i_ent_valid[g][j] && !ended_before[g][j]) |-> (i_ent[g][j].itag == i_ent[g][0].itag));
       a_pop_prefix :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop[g][j] |-> o_pop[g][j-1]);
     end
