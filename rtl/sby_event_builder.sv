@@ -248,6 +248,13 @@ module sby_event_builder
       .i_drained   (&i_eoc_empty)
   );
 
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_pop
+    a_pop_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop[g] == POP_W'($countones(
+        sel_pop[g]
+    )));
+  end
+
   a_beat_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_beat.slot[0].valid);
 
