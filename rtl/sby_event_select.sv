@@ -20,13 +20,9 @@ module sby_event_select
     // END-OF-COLUMN VIEW
     input  logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_ent_valid,
     input  sby_entry_t [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_ent,
-    input  logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_at_head,
-    input  logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] i_at_next,
     output logic       [ NUM_GROUPS-1:0][EOC_VIEW-1:0] o_pop,
     input  itagl_t     [ NUM_GROUPS-1:0]               i_commit_ptr,
     input  logic       [ NUM_GROUPS-1:0]               i_eoc_empty,
-    output itagl_t                                     o_head,
-    output logic       [            1:0]               o_head_step,
     // REWIND POINT AFTER A CLEAR
     input  itagl_t                                     i_rw_head,
     input  logic                                       i_rw_started,
@@ -114,14 +110,26 @@ module sby_event_select
   assign third_cleared = cleared[1] && (third_itag != boundary_r);
 
   // VIEW DECODE
+  // Only the first entry of each view is compared with the head, and the
+  // compare sits on the path from the view to the pop. The entries before a
+  // view's first segment end share that entry's ITAGL, and a walk takes no
+  // entry past the end, so they all get the first entry's flags.
+  logic [NUM_GROUPS-1:0] front_head;
+  logic [NUM_GROUPS-1:0] front_next;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] at_head;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] at_next;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] ended_before;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] entry_seg_last;
-  logic [NUM_GROUPS-1:0][  CCOL_W-1:0] group_ccol;
+  logic [NUM_GROUPS-1:0][CCOL_W-1:0] group_ccol;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       group_ccol[g] = CCOL_W'(g * CCOL_PER_GROUP + 1);
+      front_head[g] = i_ent[g][0].itag == way_itag[0];
+      front_next[g] = i_ent[g][0].itag == way_itag[1];
       for (int j = 0; j < EOC_VIEW; j++) begin
+        at_head[g][j] = front_head[g];
+        at_next[g][j] = front_next[g];
         ended_before[g][j] = 1'b0;
         for (int i = 0; i < j; i++) begin
           ended_before[g][j] = ended_before[g][j] | (i_ent_valid[g][i] && i_ent[g][i].seg_end);
@@ -171,7 +179,7 @@ module sby_event_select
       .i_usable      ({NUM_GROUPS{1'b1}}),
       .i_base        ('0),
       .i_ent_valid   (i_ent_valid),
-      .i_owned       (i_at_head),
+      .i_owned       (at_head),
       .i_ent         (i_ent),
       .i_ended_before(ended_before),
       .i_passed      (passed[0]),
@@ -194,7 +202,7 @@ module sby_event_select
   // without waiting for the head walk's picks.
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      head_front[g] = i_ent_valid[g][0] && i_at_head[g][0] && (GROUP_W'(g) >= group_r);
+      head_front[g] = i_ent_valid[g][0] && at_head[g][0] && (GROUP_W'(g) >= group_r);
     end
   end
 
@@ -252,7 +260,7 @@ module sby_event_select
       .i_usable      (~head_front),
       .i_base        (next_base),
       .i_ent_valid   (i_ent_valid),
-      .i_owned       (i_at_next),
+      .i_owned       (at_next),
       .i_ent         (i_ent),
       .i_ended_before(ended_before),
       .i_passed      (passed[1]),
@@ -349,19 +357,7 @@ module sby_event_select
     end
   end
 
-  // HEAD STEP
-  // The queues keep each entry's head and next flags, and move them by this
-  // step when the head advances.
-  always_comb begin
-    o_head_step = 2'd0;
-    if (fire && done[0]) begin
-      o_head_step = (walk_f && done[1]) ? 2'd2 : 2'd1;
-    end
-  end
-
-  assign o_head = head_r;
-
-  assign eps_nxt = beat_eps;
+  assign eps_nxt   = beat_eps;
   assign limit_nxt = beat_limit;
 
   // NEXT STATE
@@ -510,6 +506,29 @@ module sby_event_select
   assign next_total_count = SLOT_CNT_W'($countones(next_total));
   assign next_base_count  = SLOT_CNT_W'($countones(next_base));
 
+  // Flags of every entry from its own compare
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] entry_head;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] entry_next;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int j = 0; j < EOC_VIEW; j++) begin
+        entry_head[g][j] = i_ent[g][j].itag == way_itag[0];
+        entry_next[g][j] = i_ent[g][j].itag == way_itag[1];
+      end
+    end
+  end
+
+  // Events the head passes, one per event that ends in the beat
+  logic [1:0] head_step;
+
+  always_comb begin
+    head_step = 2'd0;
+    if (fire && done[0]) begin
+      head_step = (walk_f && done[1]) ? 2'd2 : 2'd1;
+    end
+  end
+
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_check
     for (genvar j = 1; j < EOC_VIEW; j++) begin : g_entry
       a_view_prefix :
@@ -517,10 +536,13 @@ module sby_event_select
           i_ent_valid[g][j] |-> i_ent_valid[g][j-1]);
       a_head_prefix :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (i_ent_valid[g][j] && i_at_head[g][j]) |-> i_at_head[g][j-1]);
+          (i_ent_valid[g][j] && entry_head[g][j]) |-> entry_head[g][j-1]);
       a_next_prefix :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (i_ent_valid[g][j] && i_at_next[g][j] && !head_front[g]) |-> i_at_next[g][j-1]);
+          (i_ent_valid[g][j] && entry_next[g][j] && !head_front[g]) |-> entry_next[g][j-1]);
+      a_segment_itag :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (i_ent_valid[g][j] && !ended_before[g][j]) |-> (i_ent[g][j].itag == i_ent[g][0].itag));
       a_pop_prefix :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop[g][j] |-> o_pop[g][j-1]);
     end
@@ -578,7 +600,7 @@ module sby_event_select
 
   a_head_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_clear |-> (head_nxt == (head_r + itagl_t'(o_head_step))));
+      !i_clear |-> (head_nxt == (head_r + itagl_t'(head_step))));
 
   a_alloc_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
