@@ -4,7 +4,7 @@ module sby_eoc_buffer
 #(
     parameter int unsigned ROWS = EOC_ROWS,  // fewer only for the formal proof
     parameter int unsigned FLAG_ROWS = MAX_IN_FLIGHT,  // kept back for segment flags
-    parameter int unsigned PREFETCH_ROWS = 3  // fewer only for the formal proof
+    parameter int unsigned RING_ENTRIES = 12  // fewer only for the formal proof
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -47,8 +47,9 @@ module sby_eoc_buffer
   localparam int unsigned QUEUE_DEPTH = 2;  // writes win the port when it is full
   localparam int unsigned QUEUE_PTR_W = 1;
   localparam int unsigned QUEUE_CNT_W = 2;
-  localparam int unsigned PREFETCH_ENTRIES = 2 * PREFETCH_ROWS;
-  localparam int unsigned PREFETCH_CNT_W = 3;
+  localparam int unsigned ENTRY_CNT_W = 2;  // entries of one row
+  localparam int unsigned RING_CNT_W = $clog2(RING_ENTRIES + 1);
+  localparam int unsigned ROOM_W = RING_CNT_W + 3;  // ring count plus rows in flight
   localparam int unsigned ADDR_W = $clog2(ROWS);
   localparam int unsigned SRAM_CNT_W = ADDR_W + 1;
   localparam int unsigned USED_W = ADDR_W + 2;
@@ -97,11 +98,6 @@ module sby_eoc_buffer
   row_t rd_row_r;
   row_t rd_row_nxt;
 
-  sby_entry_t [PREFETCH_ENTRIES-1:0] prefetch_ent_r;
-  sby_entry_t [PREFETCH_ENTRIES-1:0] prefetch_ent_nxt;
-  logic [PREFETCH_CNT_W-1:0] prefetch_count_r;
-  logic [PREFETCH_CNT_W-1:0] prefetch_count_nxt;
-
   itagl_t commit_r;
   itagl_t commit_nxt;
   logic overflow_r;
@@ -110,12 +106,12 @@ module sby_eoc_buffer
   logic [EOC_FREE_W-1:0] free_slots_nxt;
 
   // HELPERS
-  function automatic logic [PREFETCH_CNT_W-1:0] row_entries(
-      input logic [HITMAP_W-1:0] second_hitmap, input logic trunc);
+  function automatic logic [ENTRY_CNT_W-1:0] row_entries(input logic [HITMAP_W-1:0] second_hitmap,
+                                                         input logic trunc);
     if (second_hitmap != '0 || trunc) begin
-      row_entries = PREFETCH_CNT_W'(2);
+      row_entries = ENTRY_CNT_W'(2);
     end else begin
-      row_entries = PREFETCH_CNT_W'(1);
+      row_entries = ENTRY_CNT_W'(1);
     end
   endfunction
 
@@ -253,59 +249,39 @@ module sby_eoc_buffer
   end
 
   // PORT ARBITER
-  // The pop arrives late in the cycle, so the port choice is made for every
-  // legal pop count from registered values and the decoded pop selects one.
-  localparam int unsigned POP_CHOICES = EOC_VIEW + 1;
-
-  logic [PREFETCH_CNT_W-1:0] prefetch_rem;
+  // The choice reads the ring's registered count as if nothing were popped
+  // in this cycle, so the late pop reaches only the ring's pointers. A read
+  // is issued while the ring has room for it and for every row in flight.
+  logic [RING_CNT_W-1:0] ring_count;
   logic sram_empty;
   logic rd_pipe_empty;
   logic queue_full;
   row_t queue_head_row;
-  logic [PREFETCH_CNT_W-1:0] head_entries;
-  logic bypass_ready;  // bypass apart from prefetch room
-  logic [POP_CHOICES-1:0] pop_is;
-  logic [POP_CHOICES-1:0][PREFETCH_CNT_W-1:0] choice_rem;
-  logic [POP_CHOICES-1:0] choice_bypass;
-  logic [POP_CHOICES-1:0] choice_rd_want;
-  logic [POP_CHOICES-1:0] choice_wr_sel;
-  logic [POP_CHOICES-1:0] choice_rd_sel;
+  logic [ENTRY_CNT_W-1:0] head_entries;
+  logic [ROOM_W-1:0] ring_claimed;  // entries held and in flight, and one more row
   logic bypass;
+  logic rd_want;
   logic wr_sel;
   logic rd_sel;
   logic queue_pop;
 
-  assign prefetch_rem = prefetch_count_r - PREFETCH_CNT_W'(i_pop);
   assign sram_empty = sram_count_r == '0;
   assign rd_pipe_empty = !rd_pending_r && !rd_row_valid_r;
   assign queue_full = queue_count_r == QUEUE_CNT_W'(QUEUE_DEPTH);
   assign queue_head_row = queue_row_r[queue_head_r];
   assign head_entries = row_entries(queue_head_row.slot[1].hitmap, queue_head_row.trunc);
+  assign ring_claimed = ROOM_W'(ring_count) + ROOM_W'({rd_pending_r, 1'b0}) +
+      ROOM_W'({rd_row_valid_r, 1'b0}) + ROOM_W'(2);
 
-  // A row goes straight to the prefetch while nothing is stored ahead of it.
-  // With the SRAM empty and the prefetch full it waits in the queue until the
+  // A row goes straight to the ring while nothing is stored ahead of it.
+  // With the SRAM empty and the ring full it waits in the queue until the
   // queue is full, which saves a write and a read.
-  assign bypass_ready = !i_clear && (queue_count_r != '0) && sram_empty && rd_pipe_empty;
-
-  always_comb begin
-    for (int p = 0; p < POP_CHOICES; p++) begin
-      pop_is[p] = i_pop == POP_W'(p);
-      choice_rem[p] = prefetch_count_r - PREFETCH_CNT_W'(p);
-      choice_bypass[p] = bypass_ready && ((PREFETCH_CNT_W + 1)'(choice_rem[p]) +
-          (PREFETCH_CNT_W + 1)'(head_entries) <= (PREFETCH_CNT_W + 1)'(PREFETCH_ENTRIES));
-      choice_rd_want[p] = !sram_empty && ((PREFETCH_CNT_W + 2)'(choice_rem[p]) +
-          (PREFETCH_CNT_W + 2)'({rd_pending_r, 1'b0}) +
-          (PREFETCH_CNT_W + 2)'({rd_row_valid_r, 1'b0}) + (PREFETCH_CNT_W + 2)'(2) <=
-          (PREFETCH_CNT_W + 2)'(PREFETCH_ENTRIES));
-      choice_wr_sel[p] = !i_clear && (queue_count_r != '0) && !choice_bypass[p] &&
-          (queue_full || (!choice_rd_want[p] && !sram_empty));
-      choice_rd_sel[p] = !i_clear && choice_rd_want[p] && !choice_wr_sel[p];
-    end
-  end
-
-  assign bypass = |(pop_is & choice_bypass);
-  assign wr_sel = |(pop_is & choice_wr_sel);
-  assign rd_sel = |(pop_is & choice_rd_sel);
+  assign bypass = !i_clear && (queue_count_r != '0) && sram_empty && rd_pipe_empty &&
+      (ROOM_W'(ring_count) + ROOM_W'(head_entries) <= ROOM_W'(RING_ENTRIES));
+  assign rd_want = !sram_empty && (ring_claimed <= ROOM_W'(RING_ENTRIES));
+  assign wr_sel = !i_clear && (queue_count_r != '0) && !bypass &&
+      (queue_full || (!rd_want && !sram_empty));
+  assign rd_sel = !i_clear && rd_want && !wr_sel;
   assign queue_pop = bypass || wr_sel;
 
   // WRITE QUEUE
@@ -361,89 +337,45 @@ module sby_eoc_buffer
   assign rd_row_valid_nxt = rd_pending_r && !i_clear;
   assign rd_row_nxt = sram_rdata;
 
-  // PREFETCH
+  // ENTRY RING
   logic append;
   row_t append_row;
-  logic [PREFETCH_CNT_W-1:0] append_count;
-  sby_entry_t append_first;
-  sby_entry_t append_second;
+  logic [ENTRY_CNT_W-1:0] append_count;
+  logic [ENTRY_CNT_W-1:0] ring_append_count;
+  sby_entry_t [1:0] append_ent;
 
   assign append = !i_clear && (rd_row_valid_r || bypass);
   assign append_row = rd_row_valid_r ? rd_row_r : queue_head_row;
   assign append_count = row_entries(append_row.slot[1].hitmap, append_row.trunc);
+  assign ring_append_count = append ? append_count : '0;
 
   always_comb begin
     if (append_row.slot[0].hitmap == '0) begin
-      append_first = flag_entry(append_row.itag);
+      append_ent[0] = flag_entry(append_row.itag);
     end else begin
-      append_first = slot_entry(append_row.itag, append_row.slot[0],
-                                append_row.seg_end && (append_count == 3'd1));
+      append_ent[0] = slot_entry(append_row.itag, append_row.slot[0],
+                                 append_row.seg_end && (append_count == ENTRY_CNT_W'(1)));
     end
     if (append_row.trunc) begin
-      append_second = flag_entry(append_row.itag);
+      append_ent[1] = flag_entry(append_row.itag);
     end else begin
-      append_second = slot_entry(append_row.itag, append_row.slot[1], append_row.seg_end);
+      append_ent[1] = slot_entry(append_row.itag, append_row.slot[1], append_row.seg_end);
     end
   end
 
-  // Entries stay packed from slot 0, so the view is the first four slots and
-  // a half row never leaves a hole. The pop shift is built from steps of one,
-  // two and four entries to save muxes. The places of the appended entries
-  // are prepared for every pop count, as the port choice is.
-  sby_entry_t [PREFETCH_ENTRIES-1:0] shift_one;
-  sby_entry_t [PREFETCH_ENTRIES-1:0] shift_two;
-  sby_entry_t [PREFETCH_ENTRIES-1:0] shift_four;
-  logic [POP_CHOICES-1:0][PREFETCH_ENTRIES-1:0] choice_first_at;
-  logic [POP_CHOICES-1:0][PREFETCH_ENTRIES-1:0] choice_second_at;
-  logic [PREFETCH_ENTRIES-1:0] first_at;
-  logic [PREFETCH_ENTRIES-1:0] second_at;
-
-  always_comb begin
-    first_at  = '0;
-    second_at = '0;
-    for (int p = 0; p < POP_CHOICES; p++) begin
-      for (int k = 0; k < PREFETCH_ENTRIES; k++) begin
-        choice_first_at[p][k] = !i_clear && (rd_row_valid_r || choice_bypass[p]) &&
-            k == int'(choice_rem[p]);
-        choice_second_at[p][k] = !i_clear && (rd_row_valid_r || choice_bypass[p]) &&
-            append_count == 3'd2 && k == int'(choice_rem[p]) + 1;
-      end
-      first_at |= choice_first_at[p] & {PREFETCH_ENTRIES{pop_is[p]}};
-      second_at |= choice_second_at[p] & {PREFETCH_ENTRIES{pop_is[p]}};
-    end
-  end
-
-  always_comb begin
-    shift_one = prefetch_ent_r;
-    for (int k = 0; k + 1 < PREFETCH_ENTRIES; k++) begin
-      if (i_pop[0]) shift_one[k] = prefetch_ent_r[k+1];
-    end
-    shift_two = shift_one;
-    for (int k = 0; k + 2 < PREFETCH_ENTRIES; k++) begin
-      if (i_pop[1]) shift_two[k] = shift_one[k+2];
-    end
-    shift_four = shift_two;
-    for (int k = 0; k + 4 < PREFETCH_ENTRIES; k++) begin
-      if (i_pop[2]) shift_four[k] = shift_two[k+4];
-    end
-
-    for (int k = 0; k < PREFETCH_ENTRIES; k++) begin
-      prefetch_ent_nxt[k] = shift_four[k];
-      if (first_at[k]) begin
-        prefetch_ent_nxt[k] = append_first;
-      end
-      if (second_at[k]) begin
-        prefetch_ent_nxt[k] = append_second;
-      end
-    end
-    if (i_clear) begin
-      prefetch_count_nxt = '0;
-    end else if (append) begin
-      prefetch_count_nxt = prefetch_rem + append_count;
-    end else begin
-      prefetch_count_nxt = prefetch_rem;
-    end
-  end
+  sby_entry_ring #(
+      .ENTRIES(RING_ENTRIES)
+  ) u_ring (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_clear),
+      .i_append_count(ring_append_count),
+      .i_append_ent  (append_ent),
+      .i_pop         (i_pop),
+      .o_count       (ring_count),
+      .o_ent_valid   (o_ent_valid),
+      .o_ent         (o_ent)
+  );
 
   // COMMIT AND OVERFLOW
   always_comb begin
@@ -461,8 +393,8 @@ module sby_eoc_buffer
   // FREE SLOTS
   // The free count is registered from the next state, so the output leaves a
   // flop. The used rows move by -2 to +2 in a cycle, and the saturated free
-  // rows of each step are prepared from the current registers. The writes
-  // and the port choice of each pop count then pick one, and the pop last.
+  // rows of each step are prepared from the current registers before the
+  // writes and the port choice pick one.
   localparam int unsigned STEPS = 5;
   localparam int unsigned STEP_W = 3;
   localparam int unsigned STEP_ZERO = 2;  // index of an unchanged row count
@@ -470,7 +402,7 @@ module sby_eoc_buffer
   logic row_open;
   logic row_open_nxt;
   logic [STEP_W-1:0] rows_in;
-  logic [POP_CHOICES-1:0][STEP_W-1:0] choice_step;
+  logic [STEP_W-1:0] step;
   logic [STEPS-1:0][USED_W-1:0] free_rows_step;
   logic [USED_W-1:0] free_rows_nxt;
 
@@ -489,12 +421,8 @@ module sby_eoc_buffer
     end
 
     // Bypass needs an empty SRAM and a read a full one, so at most one is set
-    free_rows_nxt = '0;
-    for (int p = 0; p < POP_CHOICES; p++) begin
-      choice_step[p] = STEP_W'(STEP_ZERO) + rows_in - STEP_W'(choice_rd_sel[p]) -
-          STEP_W'(choice_bypass[p]) - STEP_W'(row_open);
-      free_rows_nxt |= free_rows_step[choice_step[p]] & {USED_W{pop_is[p]}};
-    end
+    step = STEP_W'(STEP_ZERO) + rows_in - STEP_W'(rd_sel) - STEP_W'(bypass) - STEP_W'(row_open);
+    free_rows_nxt = free_rows_step[step];
   end
 
   always_comb begin
@@ -522,7 +450,6 @@ module sby_eoc_buffer
       sram_count_r <= '0;
       rd_pending_r <= 1'b0;
       rd_row_valid_r <= 1'b0;
-      prefetch_count_r <= '0;
       commit_r <= '0;
       overflow_r <= 1'b0;
       free_slots_r <= EOC_FREE_W'({USED_W'(REGION_ROWS), 1'b0});
@@ -541,7 +468,6 @@ module sby_eoc_buffer
       sram_count_r <= sram_count_nxt;
       rd_pending_r <= rd_pending_nxt;
       rd_row_valid_r <= rd_row_valid_nxt;
-      prefetch_count_r <= prefetch_count_nxt;
       commit_r <= commit_nxt;
       overflow_r <= overflow_nxt;
       free_slots_r <= free_slots_nxt;
@@ -553,34 +479,21 @@ module sby_eoc_buffer
     combine_slot_r <= combine_slot_nxt;
     queue_row_r <= queue_row_nxt;
     rd_row_r <= rd_row_nxt;
-    prefetch_ent_r <= prefetch_ent_nxt;
   end
 
   // OUTPUTS
   assign o_free_slots = free_slots_r;
 
-  // A reduced prefetch of one row shows only its two entries
-  always_comb begin
-    for (int k = 0; k < EOC_VIEW; k++) begin
-      o_ent_valid[k] = k < int'(prefetch_count_r);
-      o_ent[k] = '0;
-    end
-    for (int k = 0; k < EOC_VIEW && k < PREFETCH_ENTRIES; k++) begin
-      o_ent[k] = prefetch_ent_r[k];
-    end
-  end
-
   assign o_commit_ptr = commit_r;
   assign o_empty = (combine_count_r == '0) && !held_r && (queue_count_r == '0) && sram_empty &&
-      rd_pipe_empty && (prefetch_count_r == '0);
+      rd_pipe_empty && (ring_count == '0);
   assign o_overflow = overflow_r;
 
-  // Every flop above changes only on a write, a pop, a clear, a held row, a
-  // queue pop, a read in flight or a falling overflow strobe. The pop, the
-  // queue pop and the read all depend on i_pop, so they are covered by the
-  // counts they need (a shown entry, a queued row, a stored row). This keeps
-  // the pop input off the clock request.
-  assign o_clk_req = i_wr_valid || i_clear || (prefetch_count_r != '0) || held_r ||
+  // Every flop changes only on a write, a pop, a clear, a held row, a queue
+  // pop, a read in flight or a falling overflow strobe. A pop needs an entry
+  // in the ring, so the ring's count covers it and keeps the pop input off
+  // the clock request.
+  assign o_clk_req = i_wr_valid || i_clear || (ring_count != '0) || held_r ||
       (queue_count_r != '0) || !sram_empty || rd_pending_r || rd_row_valid_r || overflow_r;
 
 `ifndef SYNTHESIS
@@ -622,15 +535,24 @@ module sby_eoc_buffer
   a_sram_no_underflow :
   assert property (p_sram_no_underflow);
 
-  property p_prefetch_no_overflow;
+  // The ring takes a row only where it fits before this cycle's pop
+  property p_ring_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n)
-    append |-> (4'(prefetch_rem) + 4'(append_count)) <= 4'(PREFETCH_ENTRIES);
+    append |-> (ROOM_W'(ring_count) + ROOM_W'(append_count)) <= ROOM_W'(RING_ENTRIES);
   endproperty
-  a_prefetch_no_overflow :
-  assert property (p_prefetch_no_overflow);
+  a_ring_no_overflow :
+  assert property (p_ring_no_overflow);
+
+  property p_ring_room;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (ROOM_W'(ring_count) + ROOM_W'({rd_pending_r, 1'b0}) + ROOM_W'({rd_row_valid_r, 1'b0})) <=
+        ROOM_W'(RING_ENTRIES);
+  endproperty
+  a_ring_room :
+  assert property (p_ring_room);
 
   property p_pop_within_valid;
-    @(posedge i_clk) disable iff (!i_rst_n) PREFETCH_CNT_W'(i_pop) <= prefetch_count_r;
+    @(posedge i_clk) disable iff (!i_rst_n) int'(i_pop) <= int'(ring_count);
   endproperty
   a_pop_within_valid :
   assert property (p_pop_within_valid);
@@ -712,7 +634,7 @@ module sby_eoc_buffer
         (wr_addr_nxt == wr_addr_r) && (rd_addr_nxt == rd_addr_r) &&
         (sram_count_nxt == sram_count_r) && (rd_pending_nxt == rd_pending_r) &&
         (rd_row_valid_nxt == rd_row_valid_r) && (rd_row_nxt == rd_row_r) &&
-        (prefetch_ent_nxt == prefetch_ent_r) && (prefetch_count_nxt == prefetch_count_r) &&
+        !append && (i_pop == '0) &&
         (commit_nxt == commit_r) && (overflow_nxt == overflow_r) &&
         (free_slots_nxt == free_slots_r) && !sram_cs;
   endproperty

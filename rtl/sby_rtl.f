@@ -7,6 +7,7 @@ rtl/sby_cmd_decoder.sv
 rtl/sby_trigger_mgr.sv
 rtl/sby_regs.sv
 rtl/sby_col_seq.sv
+rtl/sby_entry_ring.sv
 rtl/sby_eoc_buffer.sv
 rtl/sby_event_queue.sv
 rtl/sby_event_walk.sv

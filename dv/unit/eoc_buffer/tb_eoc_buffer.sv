@@ -7,7 +7,7 @@ module tb_eoc_buffer;
   localparam int unsigned STARVE_LIMIT = 12;
   localparam int unsigned WINDOW = 56;  // segments in flight, under the 64 ITAGs
   localparam int unsigned ITAGL_VALUES = 1 << ITAGL_W;
-  localparam int unsigned HELD_REGIONS = 2 * (EOC_ROWS - MAX_IN_FLIGHT) + 6;  // rows and prefetch
+  localparam int unsigned HELD_REGIONS = 396;  // group capacity of the specification
 
   typedef enum int {
     POP_NONE,
