@@ -68,8 +68,9 @@ set port_budgets {
     o_clk_req 10.5
   }
   sby_eoc_buffer {
-    i_pop 5.0
+    i_pop 2.0
     o_ent_valid 3.0
+    o_ent 3.0
     o_empty 3.0
     o_clk_req 10.5
   }
@@ -121,6 +122,11 @@ set port_budgets {
   }
 }
 
+# The EoC buffer shows its view through a 12:1 mux from the entry ring, whose
+# selects come from the one-hot head flops, so o_ent joins o_ent_valid at the
+# 3.0 ns floor of a driver through logic. Its pop input only moves the ring's
+# head and count, so i_pop drops from 5.0 to 2.0 ns and the event builder gets
+# the other 9.5 ns for the select and the pop count.
 proc bus_ports {name} {
   set ports {}
   foreach port [get_ports -quiet ${name}*] {
