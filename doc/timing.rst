@@ -97,10 +97,10 @@ lists 40 connections, grouped below by budget.
      - 7.5
    * - ``event_builder.o_pop``
      - ``eoc_buffer.i_pop``
-     - 6.5
-     - 5.0
-   * - ``eoc_buffer.o_ent_valid``
-     - ``event_builder.i_ent_valid``
+     - 9.5
+     - 2.0
+   * - ``eoc_buffer.o_ent_valid``, ``o_ent``
+     - ``event_builder.i_ent_valid``, ``i_ent``
      - 3.0
      - 8.5
    * - ``eoc_buffer.o_empty``

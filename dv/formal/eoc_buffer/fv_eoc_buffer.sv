@@ -4,7 +4,7 @@ module fv_eoc_buffer
 #(
     parameter int unsigned ROWS = EOC_ROWS,
     parameter int unsigned FLAG_ROWS = MAX_IN_FLIGHT,
-    parameter int unsigned PREFETCH_ROWS = 3,
+    parameter int unsigned RING_ENTRIES = 12,
     parameter int unsigned SEQ_W = QROW_W
 ) (
     input logic                       i_clk,
@@ -56,7 +56,7 @@ module fv_eoc_buffer
   sby_eoc_buffer #(
       .ROWS     (ROWS),
       .FLAG_ROWS(FLAG_ROWS),
-      .PREFETCH_ROWS(PREFETCH_ROWS)
+      .RING_ENTRIES(RING_ENTRIES)
   ) u_dut (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -253,7 +253,7 @@ module fv_eoc_buffer
   // shallow full-size task keeps both.
 `ifdef FV_DATA_ZERO
   m_data_zero :
-  assume property (@(posedge i_clk) !first_r || (u_dut.prefetch_ent_r == '0 &&
+  assume property (@(posedge i_clk) !first_r || (u_dut.u_ring.ent_r == '0 &&
       u_dut.queue_row_r == '0 && u_dut.combine_slot_r == '0 && u_dut.rd_row_r == '0));
 `endif
 `ifdef FV_DEEP
