@@ -331,7 +331,7 @@ module sby_eoc_buffer
 
   // READ PIPELINE
   // The macro output settles about 5.3 ns after the edge, so it is registered
-  // before the realignment muxes. The register loads in every clocked cycle
+  // before the ring's slot muxes. The register loads in every clocked cycle
   // without a hold mux, because the macro output only changes after a read.
   assign rd_pending_nxt = rd_sel;
   assign rd_row_valid_nxt = rd_pending_r && !i_clear;
