@@ -10,14 +10,14 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
     214,  // SEQ 5
     214,  // SEQ 6
     214,  // SEQ 7
-    1417,  // EOC 0
-    1417,  // EOC 1
-    1417,  // EOC 2
-    1417,  // EOC 3
-    1417,  // EOC 4
-    1417,  // EOC 5
-    1417,  // EOC 6
-    1417,  // EOC 7
+    2042,  // EOC 0
+    2042,  // EOC 1
+    2042,  // EOC 2
+    2042,  // EOC 3
+    2042,  // EOC 4
+    2042,  // EOC 5
+    2042,  // EOC 6
+    2042,  // EOC 7
     7809,  // BUILDER
     3520,  // ENCODE
     4033,  // ASSEMBLER
@@ -34,4 +34,4 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 36;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 31493;
+localparam int unsigned SBY_TOTAL_FLOPS = 36493;
