@@ -296,6 +296,17 @@ Corner cases
        group with clock gating on, in four groups
      - ``top_col_error_idle``
      - ``column_answers_cg.kind``, ``column_beats_cg.kind``
+   * - Clear of an end-of-column buffer 0 to 4 cycles after the first pop
+       of four from a full view with rows in the SRAM, and in every cycle
+       from a row's closing write to its entry into the store, with a write
+       in the clear cycle
+     - ``unit_eoc_buffer``
+     - none (unit test)
+   * - Drain of an end-of-column buffer from a full store at four pops per
+       cycle, with at most one cycle per drain that shows no entry while
+       the buffer is not empty
+     - ``unit_eoc_buffer``
+     - none (unit test)
 
 Full buffers and a full trigger table
 -------------------------------------

@@ -855,6 +855,215 @@ module tb_eoc_buffer;
     $display("idle clock: every cycle enabled while entries are shown, none once empty");
   endtask
 
+  // CLEAR AND DRAIN OF THE ENTRY STORE
+  localparam int unsigned CLEAR_OFFSETS = 5;  // clears 0 to 4 cycles after the first pop
+  localparam int unsigned DRAIN_EMPTY_VIEWS = 1;  // per drain from a full store, four pops a cycle
+
+  function automatic int shown_entries();
+    int shown;
+    shown = 0;
+    for (int k = 0; k < EOC_VIEW; k++) shown += int'(ent_valid[k]);
+    return shown;
+  endfunction
+
+  // Segments written after a clear, held first so that rows pass through the
+  // SRAM, then drained. Only their regions may be popped, whole and in order.
+  task automatic refill_after_clear(input itagl_t expected_commit);
+    int lengths[4] = '{3, 0, 30, 7};
+    int regions;
+    longint popped_before;
+    longint drops_before;
+    pop_mode = POP_NONE;
+    step();
+    if (commit_ptr != expected_commit) begin
+      fail($sformatf(
+           "commit pointer %0d after a clear, expected the allocation pointer %0d",
+           commit_ptr,
+           expected_commit
+           ));
+    end
+    if (ent_valid != '0 || !empty) fail("entries or rows held in the cycle after a clear");
+
+    popped_before = popped_total;
+    drops_before = drops;
+    regions = 0;
+    foreach (lengths[i]) begin
+      plan_segment(lengths[i], 1'b0, 1'b0, 0);
+      regions += lengths[i];
+    end
+    wait_plan_done();
+    run(10);
+    if (u_dut.sram_count_r == '0) fail("segments after a clear did not reach the SRAM");
+    drain();
+    if (drops != drops_before) fail("a region written after a clear was dropped");
+    if (popped_total - popped_before != longint'(regions)) begin
+      fail($sformatf(
+           "%0d entries popped after a clear, %0d regions written",
+           popped_total - popped_before,
+           regions
+           ));
+    end
+  endtask
+
+  // The view is full and rows wait in the SRAM. The builder then takes four
+  // entries a cycle, and a clear comes 0 to 4 cycles after its first pop, so
+  // that it meets reads on their way from the SRAM to the view.
+  task automatic test_clear_read_in_flight();
+    bit read_issued[$];
+    bit met_pending;
+    bit met_landing;
+    itagl_t expected;
+    met_pending = 1'b0;
+    met_landing = 1'b0;
+    for (int offset = 0; offset < int'(CLEAR_OFFSETS); offset++) begin
+      drain();
+      pop_mode = POP_NONE;
+      plan_segment(16, 1'b0, 1'b0, 0);
+      plan_segment(24, 1'b0, 1'b0, 0);
+      plan_segment(9, 1'b0, 1'b0, 0);
+      wait_plan_done();
+      run(10);
+      if (shown_entries() != EOC_VIEW) fail("view not full before the first pop");
+      if (u_dut.sram_count_r == '0) fail("no row waits in the SRAM before the first pop");
+
+      read_issued.delete();
+      pop_mode = POP_ALL;
+      for (int c = 0; c <= offset; c++) begin
+        clear_request = (c == offset);
+        step();
+        if (c == 0 && act_pop != int'(EOC_VIEW)) fail("first pop did not take four entries");
+        read_issued.push_back(act_rd);
+      end
+      if (!clear) fail("clear not driven");
+      expected = act_alloc;
+      if (offset >= 1 && read_issued[offset-1]) met_pending = 1'b1;
+      if (offset >= 2 && read_issued[offset-2]) met_landing = 1'b1;
+      $display(
+          "clear %0d cycles after the first pop: read issued %0b one and %0b two cycles before",
+          offset, (offset >= 1) && read_issued[offset-1], (offset >= 2) && read_issued[offset-2]);
+      refill_after_clear(expected);
+    end
+    if (!met_pending || !met_landing) begin
+      fail("no clear came one and two cycles after a read was issued");
+    end
+    $display("clear with reads in flight: %0d clears, later segments whole", CLEAR_OFFSETS);
+  endtask
+
+  // One entry of an older segment is left in the store after a pop of four,
+  // then a row of two regions is written. Returns after the cycle that writes
+  // the first region, so the closing write comes next.
+  task automatic prepare_append();
+    int waited;
+    drain();
+    pop_mode = POP_NONE;
+    plan_segment(5, 1'b0, 1'b0, 0);
+    wait_plan_done();
+    run(10);
+    if (shown_entries() != EOC_VIEW) fail("five entries do not fill the view");
+    pop_mode = POP_ALL;
+    step();
+    pop_mode = POP_NONE;
+    run(4);
+    if (shown_entries() != 1) fail("one entry not shown after a pop of four");
+
+    // the next segment's regions come while the clear is driven
+    plan_segment(2, 1'b0, 1'b0, 0);
+    plan_segment(8, 1'b0, 1'b0, 0);
+    waited = 0;
+    do begin
+      step();
+      waited++;
+      if (waited > int'(WAIT_LIMIT)) fail("first region of the row never written");
+    end while (!act_write);
+  endtask
+
+  // A clear meets the row at every cycle from its closing write to the cycle
+  // in which it enters the store, found first by a run without a clear. The
+  // next segment follows the closing write at once, so that a write is driven
+  // in every clear cycle.
+  task automatic test_clear_meets_append();
+    int append_offset;
+    itagl_t expected;
+    end_gap = 1'b0;
+    prepare_append();
+    append_offset = -1;
+    for (int c = 0; c < 20 && append_offset < 0; c++) begin
+      step();
+      if (c == 0 && !(act_write && act_wr.seg_end)) fail("row not closed in the expected cycle");
+      if (shown_entries() > 1) append_offset = c - 1;
+    end
+    if (append_offset < 0) fail("row never reached the view");
+    drain();
+
+    for (int offset = 0; offset <= append_offset; offset++) begin
+      prepare_append();
+      for (int c = 0; c <= offset; c++) begin
+        clear_request = (c == offset);
+        step();
+      end
+      if (!clear || !wr_valid) fail("clear not driven with a write");
+      expected = act_alloc;
+      refill_after_clear(expected);
+    end
+    end_gap = 1'b1;
+    $display("clear meets a row: %0d clears from its closing write to its append, %0d cycles later",
+             append_offset + 1, append_offset);
+  endtask
+
+  // One long segment is held in the store and the SRAM, then the builder
+  // takes every entry shown until the buffer is empty. A cycle with no entry
+  // shown while o_empty is low is a bubble of the read path.
+  task automatic test_drain_full_store();
+    int lengths[3] = '{120, 255, 380};
+    int drain_cycles;
+    int empty_views;
+    int most_empty_views;
+    int reads;
+    int shown;
+    longint drops_before;
+    string trace;
+    most_empty_views = 0;
+    foreach (lengths[i]) begin
+      drain();
+      pop_mode = POP_NONE;
+      drops_before = drops;
+      plan_segment(lengths[i], 1'b0, 1'b0, 0);
+      wait_plan_done();
+      run(10);
+      if (drops != drops_before) fail("drain test segment overflowed");
+      if (shown_entries() != EOC_VIEW) fail("view not full before the drain");
+      if (u_dut.sram_count_r < 16) fail("fewer than 16 rows in the SRAM before the drain");
+
+      pop_mode = POP_ALL;
+      drain_cycles = 0;
+      empty_views = 0;
+      reads = 0;
+      trace = "";
+      do begin
+        step();
+        shown = shown_entries();
+        if (shown == 0 && !empty) empty_views++;
+        reads += int'(act_rd);
+        if (drain_cycles < 12) trace = {trace, $sformatf(" %0d/%0d", shown, act_rd)};
+        drain_cycles++;
+        if (drain_cycles > int'(WAIT_LIMIT)) fail("drain from a full store never ended");
+      end while (!empty);
+      if (empty_views > most_empty_views) most_empty_views = empty_views;
+      $display(
+          "drain from a full store, %0d regions: %0d cycles, %0d empty-view cycles, %.3f rows read per cycle",
+          lengths[i], drain_cycles, empty_views, real'(reads) / real'(drain_cycles));
+      $display("  first cycles, entries shown/rows read:%s", trace);
+      drain();
+    end
+    if (most_empty_views > int'(DRAIN_EMPTY_VIEWS)) begin
+      fail($sformatf(
+           "%0d empty-view cycles in a drain from a full store, at most %0d allowed",
+           most_empty_views,
+           DRAIN_EMPTY_VIEWS
+           ));
+    end
+  endtask
+
   // WATCHDOG
   int unsigned watchdog;
   always @(posedge clk) begin
@@ -916,6 +1125,9 @@ module tb_eoc_buffer;
     end_gap = 1'b0;
     foreach (seeds[i]) test_random(seeds[i] + 32'd1000);
     end_gap = 1'b1;
+    test_clear_read_in_flight();
+    test_clear_meets_append();
+    test_drain_full_store();
 
     if (men_cycles != wen_cycles + ren_cycles) fail("chip select cycles differ from accesses");
     $display("chip select: %0d cycles for %0d writes and %0d reads", men_cycles, wen_cycles,
