@@ -18,7 +18,7 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
     2042,  // EOC 5
     2042,  // EOC 6
     2042,  // EOC 7
-    7809,  // BUILDER
+    2889,  // BUILDER
     3520,  // ENCODE
     4033,  // ASSEMBLER
     232,  // SPLITTER
@@ -34,4 +34,4 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 36;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 36493;
+localparam int unsigned SBY_TOTAL_FLOPS = 31573;
