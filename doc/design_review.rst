@@ -3,7 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan (findings 1 to 10), and a second time later by
-reading the plan and the requirements (findings 11 to 15). Each finding below
+reading the plan and the requirements (findings 11 to 15). Findings 16 to 20
+come from a review of the change that stores each entry once between the EoC
+buffer's SRAM read register and the builder's select, worked through its plan
+before the RTL was written. Each finding below
 was worked as a concrete case. The table gives the case, its severity, the
 fix now in the design, and the test or run that covers it. Test names are
 those of ``make test`` (``top_`` tests in ``dv/tests/top_tests.txt``,
@@ -167,3 +170,53 @@ under ``dv/formal`` and its task in the ``.sby`` file.
        completed backlog require exactly N events per stream.
      - The scoreboard of every top test, ``top_backlog_n`` and
        ``top_backlog_n_sweep``
+   * - 16
+     - A clear while the entry store holds entries and a row is landing. If
+       the clear empties the count but leaves the store's head and tail
+       apart, the first row after the clear is written behind stale slots
+       and the view shows entries from before the clear again.
+     - high
+     - A clear and a reset set the store's pointers together with its count,
+       and a clear blocks the landing row.
+     - ``unit_eoc_buffer`` (a clear 0 to 4 cycles after the first pop that
+       starts reads, and a clear in every cycle of a row's way into the
+       store), the formal task ``entry_ring/prove`` (the tail always equals
+       the head plus the count, clear and reset in any cycle) and
+       ``eoc_buffer/bmc``
+   * - 17
+     - The store's 12:1 view mux, driven by a binary head pointer, needs
+       2.5 ns from the flop to ``o_ent`` before placement, so the planned
+       2.5 ns output budget has no room for the unit's clock latency.
+     - medium
+     - The view is selected by a one-hot head. The EoC buffer's view outputs
+       get 3.0 ns and its pop input 2.0 ns, and the builder's inputs 8.5 ns
+       and its pop output 9.5 ns, so the select keeps 5.5 ns.
+     - ``make unit-timing``: the view leaves the EoC buffer 1.56 ns after the
+       edge, and the pop reaches the ring's head with +0.39 ns
+   * - 18
+     - The select with the ITAGL compares and the pop count takes about
+       5.0 ns of its 5.5 ns before placement. The old 2.5 ns path on the
+       same pair lost its whole 0.55 ns of unit-timing slack in layout.
+     - medium
+     - Only the first entry of each view is compared with the head, since
+       the entries before its segment end share its ITAGL. This took the
+       path from +0.03 to +0.25 ns before placement. If the builder's layout
+       still misses here, the EoC buffer can keep per-slot head flags again.
+     - ``make unit-timing`` (+0.25 ns on the builder's path from ``i_ent`` to
+       ``o_pop``) and the builder's layout in ``make pnr``
+   * - 19
+     - The EoC buffer's unit testbench expected the group to hold 390
+       regions (rows and the six-entry prefetch), because the builder's
+       queue held the other six. With the queue gone the buffer holds the
+       specification's 396 alone.
+     - low
+     - The testbench takes the capacity from the specification's figure.
+     - ``unit_eoc_buffer`` (capacity 396) and ``top_eoc_overflow_held``
+   * - 20
+     - The SRAM read rule no longer sees the pop, so a store that is full
+       and then drained at four entries per cycle skips reads while the view
+       is still full, and the view runs empty for a cycle.
+     - low
+     - Accepted. The loss is stated in the microarchitecture and measured.
+     - ``unit_eoc_buffer`` (drains of 120, 255 and 380 regions from a full
+       store, at most one empty-view cycle each)
