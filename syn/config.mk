@@ -26,5 +26,9 @@ export ADDITIONAL_FAST_LIBS = $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
 export ADDITIONAL_GDS = $(SRAM_DIR)/gds/$(SRAM).gds
 
 # CORNERS
+# The flow repairs hold for the last time on global-route parasitics, and
+# nothing repairs it after detailed routing. The EoC buffer lost 0.2 ns of hold
+# slack between that repair and the extracted parasitics of its final report,
+# so the repair aims 0.25 ns above the 0.2 ns that the layout must keep.
 export CORNERS = slow fast
-export HOLD_SLACK_MARGIN = 0.2
+export HOLD_SLACK_MARGIN = 0.45
