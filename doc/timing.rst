@@ -46,7 +46,7 @@ the receiving flop.
 Connections through logic on both sides
 ----------------------------------------
 
-``syn/port_paths.tcl`` sorts every port of every synthesized unit into
+``syn/unit_timing.tcl`` sorts every port of every synthesized unit into
 registered and combinational. An output is registered when only buffers lie
 between its flop and the port, and an input is registered when it reaches
 only flops. ``syn/port_budgets.py`` then walks the instance connections of
@@ -208,8 +208,8 @@ constraint, the sum of its two budgets less the period, and one more wire, so
 the margin is kept once per wire. In short, the block meets 12.5 ns at the
 slow corner when every unit shows positive slack in ``make unit-timing`` and
 every wire between two units, with the skew of its two clock branches, stays
-within 1.0 ns after layout. The measured part of that skew is given in
-`Clock skew between units`_.
+within 1.0 ns after layout. The part of that margin left for the skew is
+given in `Clock skew between units`_.
 
 Per-unit results
 ----------------
@@ -276,235 +276,56 @@ ports with tight budgets rather than on paths inside a unit.
 Clock skew between units
 ------------------------
 
-Each unit's layout is signed off with propagated clocks and with its own
-clock port as the time reference, so the unit's insertion delay is already
+Each unit is timed with its own clock port as the time reference, and its
+layout with propagated clocks, so the unit's own insertion delay is already
 inside its budgets. An output launches late by it and an input captures late
-by it. What the wire margin must still absorb at the top is the difference
-between the times at which the unit clock ports see the edge.
-
-``syn/pnr.sh --signoff`` writes each layout's insertion delay into its
-sign-off file, from the extracted parasitics at the slow and fast corners. It
-gives the least and most arrival over the flops and SRAM macros, over the
-clock gates, and over the flops behind each data port, and for the power
-controller the delay from ``i_clk`` to its gated clock outputs. The report
-fails on a sign-off file without these figures. For the 12 laid-out units:
+by it. The budgets therefore assume a top-level clock tree that is balanced
+at the unit clock ports, not at the flops, and they leave the following room
+for the skew between two unit clock ports:
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 12 16 16
+   :widths: 44 18 18
 
-   * - unit
-     - flops and macros
-     - slow (ns)
-     - fast (ns)
-   * - ``sby_eoc_buffer``
-     - 1,417
-     - 0.72 to 0.80
-     - 0.33 to 0.38
-   * - ``sby_trigger_mgr``
-     - 1,594
-     - 0.67 to 0.71
-     - 0.30 to 0.33
-   * - ``sby_hitmap_encoder``
-     - 880
-     - 0.55 to 0.62
-     - 0.25 to 0.31
-   * - ``sby_tot_packer``
-     - 872
-     - 0.56 to 0.59
-     - 0.24 to 0.28
-   * - ``sby_lane_distributor``
-     - 135
-     - 0.55 to 0.57
-     - 0.23 to 0.24
-   * - ``sby_lane_framer``
-     - 132
-     - 0.55 to 0.56
-     - 0.23 to 0.24
-   * - ``sby_block_splitter``
-     - 73
-     - 0.43 to 0.47
-     - 0.18 to 0.19
-   * - ``sby_regs``
-     - 409
-     - 0.42 to 0.44
-     - 0.18 to 0.20
-   * - ``sby_col_seq``
-     - 214
-     - 0.38 to 0.40
-     - 0.17 to 0.18
-   * - ``sby_cmd_decoder``
-     - 37
-     - 0.34 to 0.35
-     - 0.14 to 0.15
-   * - ``sby_skid_buffer`` (one-bit payload)
-     - 4
-     - 0.24 to 0.25
-     - 0.10 to 0.10
-   * - ``sby_power_ctrl``, its 27 clock gates
+   * - connection
+     - margin
+     - of which skew
+   * - data, through logic on both sides
+     - 1.0 ns
+     - 0.1 ns
+   * - clock request to the power controller
+     - 1.0 ns less the gate delay
+     - 0.1 ns
+   * - clock request through the OR of a shared branch
+     - a further 0.5 ns
      - none
-     - 0.32 to 0.32
-     - 0.13 to 0.14
-   * - ``sby_power_ctrl``, ``i_clk`` to ``o_gclk``
-     - none
-     - 0.61 to 0.67
-     - 0.25 to 0.28
-   * - ``sby_stream_assembler``, ``sby_event_builder``
-     - no layout
-     - no layout
-     - no layout
 
-Every unit but the command decoder and the power controller runs on one of
-the gated clocks. The skid buffer is laid out with its default one-bit
-payload and the event builder at two column groups, so their trees are
-shallower than those of the instances in ``sby_top``.
+The rest of each margin is for the wire between the two units. The skew
+figure is set by hold rather than by setup. The minimum delays are not
+budgeted, and the output minimum of -0.2 ns promises data 0.2 ns after the
+edge while the input minimum assumes 0.5 ns. A connection therefore needs the
+hold slacks of its two ports to add up to 0.3 ns plus the skew by which the
+receiver's clock port is late. With both ports at 0.2 ns of hold slack, the
+margin the layout flow aims to keep after routing, 0.1 ns is left for the
+skew. ``make pnr`` fails only on negative hold slack, so a port below 0.2 ns
+takes its shortfall out of the skew.
 
-We compose the budgets with these delays for two ways of building the
-block's clock tree:
+A clock request is captured at the power controller's clock port, which sits
+ahead of the clock gate that feeds the requesting unit. The request launches
+late by the gate's delay, 0.61 to 0.67 ns at the slow corner in the power
+controller's layout (``make pnr``), so only about 0.33 ns of its margin is
+left for the wire and the skew.
 
-- Clock ports at one time. Every unit clock port, the command decoder's
-  included, sees the edge at one time. A connection keeps the 1.0 ns of its
-  budgets.
-- Flops balanced. The tree brings the edge to the flops of every unit at one
-  time, so a unit with a deep tree gets its clock port early. A connection
-  keeps 1.0 ns plus the driver's insertion delay less the receiver's, each
-  taken at its worst: the least over the flops behind the driving port and
-  the most over the flops behind the receiving port.
+The integrator must balance the tree so that, at both corners:
 
-A clock request is captured by a gate in the power controller, which sits
-ahead of the clock port of the unit that sends the request. It therefore
-loses the gate's delay in both models, the most over the 27 outputs. With
-balanced flops it also loses the deepest gated branch, because the power
-controller's clock port must then be early enough for that branch. Until the
-stream assembler, the full event builder and the full-width skid buffers are
-laid out, that figure is an upper bound, and its hold figure a lower one.
+- every gated clock output of the power controller reaches its unit's clock
+  port within 0.1 ns of every other unit clock port,
+- the command decoder's branch, which passes no gate, carries a delay
+  matching the gate's, so that its port is within the same 0.1 ns,
+- no wire between two units takes more than its margin less the skew.
 
-For hold the same difference between clock ports enters with the opposite
-sign. Note that the output minimum delay of -0.2 ns promises data 0.2 ns
-after the edge while the input minimum delay assumes 0.5 ns, so every
-connection also relies on 0.3 ns of the two ports' own hold slack. The hold
-margin below is the two ports' worst hold slack over both corners, less
-0.3 ns, less the skew.
-
-After ``make unit-timing``, ``python3 syn/port_budgets.py --layouts build/pnr``
-reads the sign-off files and prints the margin of every connection at both
-corners. 27 of the 40
-connections have both units laid out. The worst of them, in ns:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 9 9 9 9 7 7
-
-   * - driver
-     - receiver
-     - ports slow
-     - ports fast
-     - flops slow
-     - flops fast
-     - hold ports
-     - hold flops
-   * - ``skid_buffer.o_clk_req``
-     - ``power_ctrl.i_req``
-     - +0.33
-     - +0.72
-     - below -0.23
-     - below +0.45
-     - +0.60
-     - +0.90
-   * - ``col_seq.o_clk_req``
-     - ``power_ctrl.i_req``
-     - +0.33
-     - +0.72
-     - below -0.09
-     - below +0.51
-     - +0.76
-     - +0.98
-   * - ``regs.o_clk_req``
-     - ``power_ctrl.i_req``
-     - +0.33
-     - +0.72
-     - below -0.05
-     - below +0.53
-     - +0.77
-     - +0.98
-   * - ``block_splitter.o_clk_req``
-     - ``power_ctrl.i_req``
-     - +0.33
-     - +0.72
-     - below -0.02
-     - below +0.53
-     - +0.62
-     - +0.84
-   * - ``trigger_mgr.o_clk_req``
-     - ``power_ctrl.i_req``
-     - +0.33
-     - +0.72
-     - below +0.20
-     - below +0.64
-     - +1.10
-     - +1.17
-   * - ``skid_buffer.o_ready``
-     - ``tot_packer.i_ready``
-     - +1.00
-     - +1.00
-     - +0.65
-     - +0.82
-     - +0.60
-     - +0.74
-   * - ``cmd_decoder.o_reg_addr``
-     - ``regs.i_addr``
-     - +1.00
-     - +1.00
-     - +0.90
-     - +0.94
-     - +0.25
-     - +0.29
-   * - ``hitmap_encoder.o_ready``
-     - ``skid_buffer.i_ready``
-     - +1.00
-     - +1.00
-     - +1.33
-     - +1.15
-     - +0.55
-     - +0.22
-
-The other five laid-out clock requests (EoC buffer, lane framer, lane
-distributor, hit-map encoder and ToT packer) keep +0.33 ns with the ports at
-one time and at most +0.09 to +0.27 ns with balanced flops at the slow
-corner. Every other data connection keeps at least +0.77 ns with balanced
-flops and +0.25 ns of hold.
-
-The block needs its unit clock ports fed at one time. With balanced flops the
-clock requests of the column sequencer, the register file and the block
-splitter are already negative at the slow corner, before the deeper trees of
-the stream assembler and the full event builder are known. With the ports at
-one time every laid-out data connection keeps its 1.0 ns and every laid-out
-clock request 0.33 ns at the slow corner (0.72 ns at the fast corner), and no
-hold margin falls below +0.25 ns. The 0.33 ns must cover the wire from the unit to the
-power controller and the skew of the top-level tree between the gated clock
-outputs and the unit clock ports. The OR gate of a shared branch keeps its
-own 0.5 ns. The command decoder's clock passes no gate, so its branch needs a
-delay matching the gate's to reach its port at the same time. Without it,
-the register file's clock port is late against the decoder's by the gate
-delay, which the +0.25 ns hold margin of ``o_reg_addr`` cannot absorb.
-
-What was measured and what was not:
-
-- Measured: the insertion delays of the 12 routed layouts with their
-  extracted parasitics at both corners, and the port slacks of their
-  sign-off against ``syn/constraint.sdc``.
-- No top-level clock tree was built and no wire between units was extracted.
-  The margins above are what is left for both, and the skew of a real top
-  tree comes out of them.
-- A tree balanced at one corner is not balanced at the other. Each corner is
-  given with its own delays.
-- The power controller's gated outputs are timed into the SDC's 0.01 pF
-  port load, not into the clock input of the unit they feed.
-- The 13 connections of the stream assembler and the event builder have no
-  figure. The skid buffer's figures come from its one-bit layout.
-- ``make pnr`` runs the composition after the layouts, from the port classes
-  of the last ``make unit-timing``, and fails on a unit without a signed-off
-  layout or on a negative margin with the ports at one time.
+No top-level clock tree was built and no wire between units was extracted,
+so none of these three points has been checked.
 
 Caveats
 -------
