@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# Synthesizes each unit alone with the slow-corner library and times it with OpenSTA.
-# Usage: unit_timing.sh [unit ...]; prints the worst setup slack per unit at 12.5 ns and
-# the connections that pass through logic in both units, with their port budgets.
+# Usage: unit_timing.sh [unit ...]
 set -uo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -10,14 +8,18 @@ units=("$@")
 [[ ${#units[@]} -eq 0 ]] && units=(sby_event_builder sby_eoc_buffer sby_col_seq sby_hitmap_encoder
   sby_tot_packer sby_stream_assembler sby_block_splitter sby_lane_distributor sby_lane_framer
   sby_trigger_mgr sby_regs sby_cmd_decoder sby_skid_buffer sby_power_ctrl)
-export LIB=${PDK_ROOT}/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 sram=RM_IHPSG13_1P_256x64_c2_bm_bist
+export LIB=${PDK_ROOT}/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 export SRAMLIB=${PDK_ROOT}/ihp-sg13g2/libs.ref/sg13g2_sram/lib/${sram}_slow_1p08V_125C.lib
 dont_use="-dont_use sg13g2_lgcp_1 -dont_use sg13g2_sighold -dont_use sg13g2_slgcp_1 -dont_use sg13g2_dfrbp_2"
 status=0
+
+# EACH UNIT ALONE
+# Synthesized with the slow-corner library and timed against its port budgets.
 for unit in "${units[@]}"; do
   out=build/unit_timing/${unit}
   mkdir -p "${out}"
+  rm -f "${out}/ports.txt" "${out}/sta.txt"
   printf 'set_driving_cell sg13g2_buf_4\nset_load 6.0\n' >"${out}/abc.constr"
   if ! nice -n 10 yosys -q -l "${out}/yosys.log" -p "
     read_liberty -lib ${LIB}
@@ -36,16 +38,11 @@ for unit in "${units[@]}"; do
     status=1
     continue
   fi
-  rm -f "${out}/ports.txt"
-  NET=${out}/netlist.v UNIT=${unit} nice -n 10 sta -no_init -exit syn/unit_timing.tcl >"${out}/sta.txt" 2>&1
-  if ! NET=${out}/netlist.v UNIT=${unit} PORTS=${out}/ports.txt nice -n 10 \
-    sta -no_init -exit syn/port_paths.tcl >"${out}/ports.log" 2>&1 || [[ ! -s ${out}/ports.txt ]]; then
-    echo "${unit}: FAIL, no port classes, see ${out}/ports.log"
-    status=1
-  fi
+  NET=${out}/netlist.v UNIT=${unit} PORTS=${out}/ports.txt nice -n 10 \
+    sta -no_init -exit syn/unit_timing.tcl >"${out}/sta.txt" 2>&1
   slack=$(awk '/^worst slack/ {print $NF}' "${out}/sta.txt")
-  if [[ -z "${slack}" ]]; then
-    echo "${unit}: FAIL, no slack in ${out}/sta.txt"
+  if [[ -z ${slack} || ! -s ${out}/ports.txt ]]; then
+    echo "${unit}: FAIL, no slack or no port classes, see ${out}/sta.txt"
     status=1
     continue
   fi
@@ -55,6 +52,6 @@ for unit in "${units[@]}"; do
 done
 
 # CONNECTIONS BETWEEN UNITS
-# Uses the port classes of every unit timed so far, this run or an earlier one.
+# Reads the port classes of every unit timed so far, in this run or an earlier one.
 python3 syn/port_budgets.py || status=1
 exit ${status}

@@ -10,3 +10,38 @@ set_false_path -from [get_ports i_rst_n]
 
 report_worst_slack -max -digits 3
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -digits 3
+
+# PORT CLASSES
+# A bus is logic when a cell other than a buffer, tie cell, flop, latch or SRAM
+# macro lies between one of its bits and the unit's registers. The cones stop
+# at the registers, and the unit itself shows up in them with an empty name.
+set buses {}
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  regsub {\[[0-9]+\]$} [get_full_name $port] "" name
+  if {$name ne "i_rst_n"} {
+    dict lappend buses $name $port
+  }
+}
+set out [open $::env(PORTS) w]
+dict for {name ports} $buses {
+  set direction [get_property [lindex $ports 0] direction]
+  if {$direction eq "input"} {
+    set cells [get_fanout -from $ports -flat -only_cells]
+  } else {
+    set cells [get_fanin -to $ports -flat -only_cells]
+  }
+  set class plain
+  foreach cell $cells {
+    set ref [get_property $cell ref_name]
+    if {[get_full_name $cell] ne "" && ![regexp {^(sg13g2_(s?df|dl|buf_|tie)|RM_IHPSG13)} $ref]} {
+      set class logic
+      break
+    }
+  }
+  set budget [expr {$clk_period - $io_max_delay}]
+  if {[dict exists $unit_budgets $name]} {
+    set budget [dict get $unit_budgets $name]
+  }
+  puts $out "$::env(UNIT) $direction $name $class $budget"
+}
+close $out
