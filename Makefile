@@ -145,10 +145,8 @@ unit-timing:
 	./syn/unit_timing.sh
 
 # LAYOUT, UNIT BY UNIT (outside the per-landing CI)
-# The clock margins between units need the port classes of make unit-timing.
 pnr:
 	./syn/pnr.sh
-	python3 syn/port_budgets.py --layouts build/pnr
 
 # COVERAGE
 coverage: $(BUILD)/test.done

@@ -33,3 +33,6 @@ endif
 
 # POWER GRID
 export PDN_TCL = $(SBY_ROOT)/syn/pnr_pdn.tcl
+
+# FINAL REPORT
+export POST_FINAL_REPORT_TCL = $(SBY_ROOT)/syn/pnr_final.tcl
