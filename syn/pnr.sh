@@ -47,6 +47,9 @@ while [[ $# -gt 0 ]]; do
 done
 [[ -f ${sdc} ]] || { echo "pnr: FAIL, no SDC file ${sdc}" && exit 1; }
 [[ ${#units[@]} -eq 0 ]] && units=("${all_units[@]}")
+for unit in "${units[@]}"; do
+  [[ " ${all_units[*]} event_builder " == *" ${unit} "* ]] || { echo "pnr: FAIL, no unit ${unit}" && exit 1; }
+done
 sdc_key=$(sha1sum "${sdc}" | cut -c 1-8)
 mkdir -p "${root}"
 
@@ -118,7 +121,6 @@ signoff_unit() {
 
 # RUNS
 for unit in "${units[@]}"; do
-  [[ " ${all_units[*]} event_builder " == *" ${unit} "* ]] || { echo "pnr: FAIL, no unit ${unit}" && exit 1; }
   case "${mode}" in
     layout)
       while [[ $(jobs -rp | wc -l) -ge 2 ]]; do wait -n; done
