@@ -4,7 +4,7 @@
 foreach corner $::env(CORNERS) {
   utl::metric_float "timing__setup__ws__corner:$corner" [sta::worst_slack -max -corner $corner]
   utl::metric_float "timing__hold__ws__corner:$corner" [sta::worst_slack -min -corner $corner]
-  report_clock_latency -scenes $corner > $::env(REPORTS_DIR)/6_clock_latency_$corner.rpt
+  report_clock_latency -scenes $corner -digits 3 > $::env(REPORTS_DIR)/6_clock_latency_$corner.rpt
 }
 
 # SUPPLY NETS

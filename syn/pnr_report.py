@@ -19,15 +19,13 @@ def read(path):
 
 
 def latency(path, problems):
-    """Least and most clock latency over the flops and macros, from the flow's report_clock_latency."""
+    """Least and most latency of the rising clock edge over the flops and macros, from report_clock_latency."""
     text = read(path)
     if text is None:
         problems.append(f"no {path.name}")
         return "-"
-    pairs = [(float(low), float(high)) for low, high in re.findall(r"^\s*(\S+)\s+(\S+) latency$", text, re.M)]
-    if not pairs:
-        return "-"
-    return f"{min(low for low, _ in pairs):.2f}-{max(high for _, high in pairs):.2f}"
+    found = re.search(r"^rise -> rise$.*?^\s*(\S+)\s+(\S+) latency$", text, re.M | re.S)
+    return f"{float(found.group(1)):.2f}-{float(found.group(2)):.2f}" if found else "-"
 
 
 def unit_row(root, unit, sdc_key):
