@@ -27,8 +27,8 @@ export ADDITIONAL_GDS = $(SRAM_DIR)/gds/$(SRAM).gds
 
 # CORNERS
 # The flow repairs hold for the last time on global-route parasitics, and
-# nothing repairs it after detailed routing. The EoC buffer lost 0.2 ns of hold
-# slack between that repair and the extracted parasitics of its final report,
-# so the repair aims 0.25 ns above the 0.2 ns that the layout must keep.
+# nothing repairs it after detailed routing. The EoC buffer's layouts lost 0.15
+# to 0.2 ns of hold slack between that repair and the extracted parasitics of
+# the final report, so the repair aims 0.25 ns above the 0.2 ns to be kept.
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.45
