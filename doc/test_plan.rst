@@ -81,18 +81,19 @@ Features and tests
      - ``counters_cg``
    * - Read-back queue and service period
      - ``top_service_period``, ``top_regs``, ``top_readback_full_meet``,
-       ``top_write_meets_wait``
+       ``top_write_meets_wait``, ``top_service_period_raise``
      - ``readback_cg``, ``lane_blocks_cg``
    * - Column bus: probes, reads, beats, checks and timeout
      - ``top_probe_overlap``, ``top_last_column_hit``, ``top_col_stall``,
        ``top_col_errors``, ``top_col_answer_errors``, ``top_cut_to_tag``,
        ``top_counter_race``, ``top_random_occ``, ``top_write_meets_wait``,
-       ``top_readout_pace``
+       ``top_readout_pace``, ``top_timeout_write_exact``
      - ``column_requests_cg``, ``column_answers_cg``, ``column_beats_cg``,
        ``column_events_cg``
    * - Watermark and EoC overflow
      - ``top_eoc_overflow``, ``top_eoc_overflow_oldest``,
        ``top_eoc_overflow_held``, ``top_cut_to_tag``, ``top_write_meets_wait``,
+       ``top_watermark_write_exact``, ``top_watermark_raise``,
        ``unit_eoc_buffer``
      - ``truncation_cg``, ``counters_cg``
    * - Event order, regions, islast and isneighbor
@@ -122,7 +123,7 @@ Features and tests
      - ``format_changes_cg``, ``lane_power_cg``
    * - Clear
      - ``top_clear_mid``, ``top_clear_meets``, ``top_clear_table_full``,
-       ``top_clear_busy_units``
+       ``top_clear_busy_units``, ``top_clear_event_end``
      - ``clears_cg``, ``strobe_with_clear``, ``clear_stages_cg``
    * - Reset and the first cycles after it
      - ``top_reset_mid_traffic``, ``top_cmd_errors``, every top test
@@ -394,6 +395,73 @@ it is not inside the sweep. They use no cover point of their own.
      - the retirement cycle R is the last decision cycle that refuses the
        65th trigger, IN_FLIGHT reads 64 before R, 63 or 64 from R to
        R + 3, and 63 after
+
+The tests below hold the same meetings to the exact outcome. Where the
+specification fixes a cycle only from one side, the test checks that side
+and prints the cycle it saw. A column that has waited k cycles in cycle
+probe + k is compared with the COL_TIMEOUT in force in that cycle, the new
+one from the cycle after the write is applied (two cycles after its last
+symbol). It has missed at the end of the first cycle in which k reaches the
+value in force with no answer, so an answer in the cycle the bound is
+reached is taken and one a cycle later is cut.
+
+``top_clear_event_end`` reads the builder's output handshake and the clear
+net of ``sby_top``, as ``clear_stages_cg`` reads the valid signals, because
+neither is seen at the ports. A beat taken in the cycle in which the clear
+reaches the units counts as sent before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - test
+     - stimulus
+     - expected
+   * - ``top_clear_event_end``
+     - an event of 15 regions (a run of 8 in ccol 7, 4 in ccol 8, and 3 in
+       ccol 20, which answers its probe 28 cycles after it) and one of 5
+       behind it, then a clear 0 to 79 cycles after the second trigger, one
+       trial per cycle
+     - an event that ended before the clear, or in its cycle, is whole and
+       has no marker; the event being sent keeps the regions sent before
+       the clear, then exactly the next region of the same ccol with islast
+       when the last one sent had islast clear, or nothing when it had
+       islast set, then the marker; an event not started is its tag and the
+       marker; every event holds a prefix of its regions with none
+       repeated. At least one clear must meet a beat that ends an event,
+       one must close a ccol and one must come after a closed ccol
+   * - ``top_timeout_write_exact``
+     - ccol 10 answers its probe in the last cycle the bound allows and in
+       the cycle after it, for COL_TIMEOUT raised from 20 to 40 in the
+       last cycle of the old bound and one cycle later, lowered from 100 to
+       50 early in the wait, and lowered from 100 to 30 one cycle before
+       the wait reaches 30, in that cycle, and one and two cycles after it
+     - the answer in the last cycle is taken with no abort, a whole event
+       and COL_TIMEOUTS +0; the answer a cycle later is cut, with the abort
+       no earlier than the cycle the column missed, COL_TIMEOUTS +1 and the
+       marker with the other ccols whole
+   * - ``top_watermark_write_exact``
+     - EOC_WATERMARK lowered to 0 while the read of ccol 4 waits behind 330
+       regions of an older event in group 0, lanes held, three times, once
+       after a raise to 512 during the wait
+     - no read of ccol 4 during the raise, and the read no earlier than the
+       cycle from which 0 holds; both events whole
+   * - ``top_service_period_raise``
+     - SERVICE_PERIOD raised from 10 to 11, 12 and 30, and from 20 to 60,
+       while a read-back block waits behind a backlog on one held lane and
+       fewer data blocks than the old period are counted
+     - the read-back block follows exactly the new SERVICE_PERIOD of data
+       blocks after the previous read-back block, so the count is kept
+       across the write
+   * - ``top_watermark_raise``
+     - four lanes, SERVICE_PERIOD 1, EOC_WATERMARK raised from 192 to 400
+       while the read of ccol 4 waits behind 330 regions of an older event,
+       then a third event with regions in ccol 31 only; IN_FLIGHT read
+       every six cycles after the lanes are released
+     - no read while the lanes are held; ccol 4 read no earlier than 3
+       cycles before the last sample that still counts the oldest event,
+       and ccol 31 no earlier than 3 cycles before the last sample that
+       counts two; every event whole
 
 Command port and triggers
 -------------------------

@@ -2325,6 +2325,7 @@ module sby_tb_tests (
   `include "sby_tb_tests_targets.svh"
   `include "sby_tb_tests_collide.svh"
   `include "sby_tb_tests_meet.svh"
+  `include "sby_tb_tests_meet_exact.svh"
   `include "sby_tb_tests_review.svh"
 
   // MAIN

@@ -706,6 +706,6 @@
       "readback_full_meet": test_readback_full_meet();
       "write_meets_wait": test_write_meets_wait();
       "in_flight_meets_trigger": test_in_flight_meets_trigger();
-      default: found = 0;
+      default: run_meet_exact_test(name, found);
     endcase
   endtask
