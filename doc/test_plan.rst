@@ -396,14 +396,16 @@ it is not inside the sweep. They use no cover point of their own.
        65th trigger, IN_FLIGHT reads 64 before R, 63 or 64 from R to
        R + 3, and 63 after
 
-The tests below hold the same meetings to the exact outcome. Where the
-specification fixes a cycle only from one side, the test checks that side
-and prints the cycle it saw. A column that has waited k cycles in cycle
+The tests below hold the same meetings to the exact outcome, and use no
+cover point of their own either. Where the specification fixes a cycle only
+from one side, the test checks that side and prints the cycle it saw. A column that has waited k cycles in cycle
 probe + k is compared with the COL_TIMEOUT in force in that cycle, the new
 one from the cycle after the write is applied (two cycles after its last
-symbol). It has missed at the end of the first cycle in which k reaches the
-value in force with no answer, so an answer in the cycle the bound is
-reached is taken and one a cycle later is cut.
+symbol). An answer in that cycle is taken when k is at most the value in
+force and the column has not missed before. The column misses at the end of
+the first cycle in which k reaches the value in force with no answer, and
+an answer in the first cycle that a lowered value applies to a longer wait
+is cut.
 
 ``top_clear_event_end`` reads the builder's output handshake and the clear
 net of ``sby_top``, as ``clear_stages_cg`` reads the valid signals, because
