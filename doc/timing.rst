@@ -183,9 +183,11 @@ Units with a path from an input straight to an output (the skid-buffer
 ready chain, the pop from the EoC buffers through the event builder, every
 clock request) are constrained on that path to the sum of the two budgets
 less the period, so a chain of such units still fits in one period. For the
-pop, the EoC buffer's view valid has 3.0 ns, the event
-builder's path from ``i_ent_valid`` to ``o_pop`` has 8.5 + 6.5 - 12.5 = 2.5 ns
-and the buffer's pop input has 5.0 ns, which leaves 2.0 ns for the two wires.
+pop, the EoC buffer's view has 3.0 ns (the entry ring's view mux), the event
+builder's path from ``i_ent_valid`` and ``i_ent`` to ``o_pop`` has
+8.5 + 9.5 - 12.5 = 5.5 ns for the head compare, the select and the pop count,
+and the buffer's pop input has 2.0 ns, because it only moves the ring's head
+and count. That leaves 2.0 ns for the two wires.
 
 The retire count leaves the event builder from the output handshake, so its
 path from ``i_ready`` gets the sum of the two budgets less the period. With

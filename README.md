@@ -38,7 +38,8 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
 - Eight column sequencers that probe six columns at once, read only the
   columns with hits, and time out a stalled column without losing the others.
 - Eight end-of-column buffers, each three 256 x 64 SRAM macros behind one
-  wrapper, with write combining, a three-row prefetch and a committed pointer.
+  wrapper, with write combining, a twelve-entry ring that the builder reads
+  in place, and a committed pointer.
 - An event builder that merges the groups' segments in trigger order, four
   regions per beat, with stream admission, a configuration snapshot per
   stream, the hit limit, islast and isneighbor.
@@ -78,8 +79,8 @@ so that one failing stage does not stop the others, and ends with one line
 | `make synth` | whole-block synthesis in the OpenROAD flow for IHP SG13G2, one unit at a time, with cells per unit, the triplication count, and slow-corner timing before and after buffering (outside CI) |
 | `make netlist-sim` | the netlist of the last `make synth` started from X in Icarus, then top-level tests (the upset test among them) on the netlist under Verilator, every net traced (outside CI) |
 | `make power` | OpenSTA power of the synthesized netlist from netlist-simulation VCDs at 1e-6 and 1e-3; fails below 90 % of cell pins annotated from the VCD (outside CI) |
-| `make unit-timing` | each unit synthesized alone and timed at the slow corner against the port budgets of `syn/constraint.sdc`, then the check that every connection through logic on both sides fits its budgets (outside CI) |
-| `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`), with routing, DRC, slow and fast corner slack and clock insertion delay per unit, then the clock margins between units from the port classes of `make unit-timing`; `syn/pnr.sh --signoff` re-times a finished layout against a given SDC (outside CI) |
+| `make unit-timing` | each unit synthesized alone and timed at the slow corner against the port budgets of `syn/constraint.sdc`, with each port sorted into registered or through logic (`syn/unit_timing.tcl`), then the check that every connection through logic on both sides fits its pair of budgets (`syn/port_budgets.py`) (outside CI) |
+| `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`). `syn/pnr_report.py` reads the flow's own metrics and final report: router DRC count, worst setup and hold slack at the slow and fast corners (extracted parasitics, propagated clocks), supply grids joined, and clock latency to flops and SRAM macros. It fails on a DRC violation, a negative slack, an open supply grid or a layout timed against another SDC. `syn/pnr.sh --signoff [--sdc FILE]` re-runs the flow's final report on finished layouts (outside CI) |
 | `make flop-counts` | regenerates `dv/tb/sby_flop_counts.svh`, the flops per clock branch; `make test` fails if it is stale |
 
 Tools: Verilator 5, slang, Yosys with read_slang, gcc, SymbiYosys and eqy.
@@ -98,15 +99,15 @@ testbenches.
 |---|---|---|---|
 | Empty-event latency, idle chip, one lane | 24 cycles | at most 64 | `make test` (`top_empty_event`) |
 | Empty-event latency, idle chip, four lanes | 24 cycles | at most 64 | `make test` (`top_empty_event`) |
-| Payload utilization, four lanes, 1e-3 random clusters, plain | 98.1 % | at least 90 % | `make test` (`top_utilization`) |
-| Payload utilization, four lanes, 1e-3 random clusters, binary tree | 95.4 % | at least 90 % | `make test` (`top_utilization`) |
-| Payload utilization, four lanes, 1e-3, one cluster size at a time (1, 2, 3, 5, 10 along eta and phi), plain | 96.0 % (size 10 along eta) to 98.4 % | reported | `make test` (`top_utilization_single_sizes`) |
-| Payload utilization, four lanes, 1e-3, one cluster size at a time, binary tree | 83.7 % (size 1, phi) and 83.6 % (size 1, eta); along eta 88.5 to 90.5 % for sizes 2 to 10; along phi 96.6 % (size 2) and 98.3 to 98.4 % (sizes 3 to 10) | reported | `make test` (`top_utilization_single_sizes`) |
+| Payload utilization, four lanes, 1e-3 random clusters, plain | 98.4 % | at least 90 % | `make test` (`top_utilization`) |
+| Payload utilization, four lanes, 1e-3 random clusters, binary tree | 98.1 % | at least 90 % | `make test` (`top_utilization`) |
+| Payload utilization, four lanes, 1e-3, one cluster size at a time (1, 2, 3, 5, 10 along eta and phi), plain | 98.2 % (size 10 along eta) to 98.4 % | reported | `make test` (`top_utilization_single_sizes`) |
+| Payload utilization, four lanes, 1e-3, one cluster size at a time, binary tree | 89.2 % (size 1, phi) and 90.1 % (size 1, eta); along eta 94.0 to 96.8 % for sizes 2 to 10; along phi 98.3 to 98.4 % (sizes 2 to 10) | reported | `make test` (`top_utilization_single_sizes`) |
 | Column readout pace, 1e-3 random clusters, 8 windows of 32 triggers every 3 cycles | 13.40 cycles per event and group, against 15.29 for 3 + regions + columns with hits; no event more than 1 cycle over its own figure | each event within its figure + 2 cycles | `make test` (`top_readout_pace`) |
-| Encoder rate, four lanes, binary tree, ToT off, clusters of 2 to 10, builder backlog waiting | 2.62 regions per cycle along eta, 2.67 along phi (the output held the encoder in 28 % of the phi window) | at least 2.0 | `make test` (`top_encoder_rate`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 4.04 % of 31,493 flops | at most 15 % | `make test` (`top_power_low_occ`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes | 4.04 % of 31,493 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
-| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 35.9 % of 31,493 flops | none | `make test` (`top_power_high_occ`) |
+| Encoder rate, four lanes, binary tree, ToT off, clusters of 2 to 10, builder backlog waiting | 2.96 regions per cycle along eta, 2.73 along phi (the output held the encoder in 31 % of the phi window) | at least 2.0 | `make test` (`top_encoder_rate`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 3.45 % of 31,573 flops | at most 15 % | `make test` (`top_power_low_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes | 3.45 % of 31,573 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
+| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 35.5 % of 31,573 flops | none | `make test` (`top_power_high_occ`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-6 | tree smaller at all 4 points (40 events with hits per point) | tree never larger | `make test` (`top_tree_vs_plain_low_occ`) |
@@ -114,8 +115,9 @@ testbenches.
 | Lane-count change 4 to 1 and 1 to 4 with 64 in flight | `IN_FLIGHT` reads 64 on both sides of the LANES write, a trigger between them refused, every hit reassembled after 30 % serializer stalls | 64 in flight | `make test` (`top_lane_change_64`) |
 | Units busy at a clear with 40 in flight | 15 of 15 units busy in at least one of 21 clears; every event in flight left as a prefix with the marker or as tag and marker, in order | every unit | `make test` (`top_clear_busy_units`) |
 | Overflow of a 576-region segment behind a held builder | 396 regions kept, EOC_OVERFLOW +180, as predicted from the specified capacity | as specified | `make test` (`top_eoc_overflow_held`) |
-| Event builder, regions per cycle, mixed segments, views refilled at once | 3.40 (3.29 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
+| Event builder, regions per cycle, mixed segments, views refilled at once | 3.91 (2.96 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
+| EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
 | Line and branch coverage of the RTL (Verilator's points) | 99.9 % (347 of 347 lines, 411 of 412 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
 | Test plan cover points | 384 of 384 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
@@ -128,8 +130,6 @@ testbenches.
 | Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers (5.72 sequential, 0.42 combinational, 0.45 clock), 43.1 mW at 1e-3 (30.4, 10.0, 2.26), 100 % of 1,005,790 cell pins annotated from the VCD | reported | `make power` |
-| Clock insertion delay of the unit layouts, clock port to flops and SRAM macros | 0.24 to 0.80 ns slow, 0.10 to 0.38 ns fast (12 laid-out units) | none | `make pnr` (sign-off) |
-| Wire margin left between units after the layouts' insertion delays, unit clock ports fed at one time | the 27 of 40 connections with both units laid out: data 1.00 ns, clock requests 0.33 ns slow and 0.72 ns fast, hold at least +0.25 ns | at least 0 | `make pnr` (`syn/port_budgets.py --layouts`) |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 12 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the layouts of the stream assembler and of the event builder at two groups did not finish detailed routing (see known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
@@ -187,16 +187,13 @@ Timing composes as follows. Each unit is timed alone against one SDC, in
 which a port's budget is the time the unit's own logic may use on it. For
 every connection that passes through logic in both units, the two budgets
 add up to at most 12.5 ns less a 1.0 ns wire margin (0.5 ns less again
-through the OR of a shared clock request in `sby_top`). The block therefore
-meets 12.5 ns at the slow corner when every unit shows positive slack in
-`make unit-timing` and every wire between units, with the clock skew between
-the two unit clock ports, stays within the margin. Each layout's sign-off
-starts its clock at the unit's clock port, so the unit's own insertion delay
-is already inside its budgets. `make pnr` reads the insertion delays of the
-layouts and computes what is left of the margin on each connection
-(`doc/timing.rst`, "Clock skew between units"). The block needs its unit
-clock ports fed at one time. With balanced flops instead, some clock requests
-go negative. `doc/timing.rst` lists the connections and their budgets.
+through the OR of a shared clock request in `sby_top`). Each layout starts
+its clock at the unit's clock port, so the unit's own insertion delay is
+already inside its budgets. The block therefore meets 12.5 ns at the slow
+corner when every unit passes, every wire between units fits its margin, and
+the top-level clock tree is balanced at the unit clock ports within the skew
+that `doc/timing.rst` ("Clock skew between units") allows. `doc/timing.rst`
+lists the connections and their budgets.
 
 The formal checks, with their kind, size and depth:
 
@@ -207,15 +204,17 @@ The formal checks, with their kind, size and depth:
 | lane distributor | `prove` and `readback` unbounded (pdr), `readback` including a format change that reaches the new deal within 5 cycles in which the framers it needs show ready; `track` unbounded (k-induction, depth 3), `cover` at depth 24 | full |
 | command decoder | `prove` unbounded (pdr), `cover` at depth 12 | full |
 | EoC buffer | `bmc` bounded at depth 9 | full |
-| EoC buffer | `deep_order` and `deep_rest` bounded at depth 11, past the SRAM round trip (step 10); `overflow` and `overflow_no_trunc` bounded at depth 14 and 16, with real drops; covers at depth 12 and 14 | 4 rows, 2 flag rows, 1 prefetch row |
-| event builder | `queue` unbounded (k-induction, depth 3): arrival order, each entry leaves once, held count | one full-size queue |
+| EoC buffer | `deep_order` and `deep_rest` bounded at depth 11, past the SRAM round trip (step 10); `overflow` and `overflow_no_trunc` bounded at depth 14 and 16, with real drops; covers at depth 12 and 14 | 4 rows, 2 flag rows, 3 ring entries |
+| EoC entry ring | `prove` unbounded (k-induction, depth 2): one-hot head, tail at the head plus the count, arrival order in the slots, held count; `prove_view` unbounded (k-induction, depth 2): view a valid prefix from the head, pops in arrival order, a watched entry unchanged from its append to its pop, assuming the invariants of `prove`; `cover` at depth 16; clear and reset in any cycle | full, 12 entries |
 | event builder | `order` bounded at depth 9: regions in ccol and qrow order within an event, events in ITAG order, nothing after a stream end in a beat; `order_clear` the same with clears in any cycle, bounded at depth 9; `once` bounded at depth 9: a chosen entry leaves at most once and before its event ends; `progress` bounded at depth 14: with the output ready and the next event complete, the output is empty at most 2 cycles in a row; `cover` at depth 9 | select with 2 groups |
 | event builder, hit-limit stage | `limit` unbounded (k-induction, depth 3) against a reference with a per-event hit counter: dropped regions, truncation flags, configuration snapshot, handshake, no beat with two streams; `limit_wide` bounded at depth 4 for every 16-bit limit; `limit_cover` at depth 5 | hit limits 0 to 31 in the proof, no clear |
 | event builder, mark stage | `mark` unbounded (k-induction, depth 3): islast, isneighbor and first in ccol against a reference with the previous surviving region, across beats, the retire count and the hit-limit strobe; `mark_cover` at depth 5 | no clear |
 
-Every formal property except the event queue's order, single-delivery and
-count checks also runs as a concurrent assertion in simulation. Those three
-number the entries through a field that only the formal harness writes.
+Every formal property except the entry ring's arrival-number checks also
+runs as a concurrent assertion in simulation. Those number the entries
+through a field that only the formal harness writes, and in simulation the
+ring compares its view and count with a queue model of the appended entries
+instead.
 Those of the trigger manager, TMR register and EoC buffer are written in the
 assertion section of each module. The command decoder's and the event
 select's are kept once, in `sby_cmd_decoder_check` and
