@@ -119,6 +119,9 @@ module sby_col_seq
 
   // COMBINATIONAL
   itagl_t                                   open_ptr;  // oldest ITAGL not yet closed
+  logic        [        SEGS-1:0]           seg_due;  // wait at or past the bound
+  logic        [        SEGS-1:0]           seg_over;  // wait past the bound
+  logic        [        SEGS-1:0][COLS-1:0] stat_hit;
   logic        [        SEGS-1:0][COLS-1:0] stat_match;
   logic        [        SEGS-1:0][COLS-1:0] stat_late;
   logic        [        SEGS-1:0][COLS-1:0] seg_abort;
@@ -126,6 +129,7 @@ module sby_col_seq
   logic        [        COLS-1:0]           stat_error;
   logic        [        COLS-1:0]           read_sel;
   logic        [        COLS-1:0]           beat_of_read;
+  logic        [        COLS-1:0]           beat_cut;
   logic        [        COLS-1:0]           beat_take;
   logic        [        COLS-1:0]           beat_ignore;
   logic        [        COLS-1:0]           beat_error;
@@ -134,6 +138,8 @@ module sby_col_seq
   logic                                     read_beat;
   logic                                     read_take;
   logic                                     read_last;
+  logic                                     read_due;
+  logic                                     read_over;
   logic                                     read_late;
   logic        [        COLS-1:0]           read_pending;
   logic        [        COLS-1:0]           read_hot;
@@ -150,23 +156,40 @@ module sby_col_seq
   seg_t        [        SEGS-1:0]           seg_upd;
   logic        [        SEGS-1:0]           seg_waiting;
 
+  // TIMER COMPARES
+  // Only flops and the register port feed these, so they settle in parallel
+  // with the column bus checks. A wait past the bound has missed even with an
+  // answer in this cycle, which happens in the first cycle of a lowered
+  // COL_TIMEOUT or for a column of the second segment held back by an abort.
+  always_comb begin
+    for (int s = 0; s < SEGS; s++) begin
+      seg_due[s]  = seg_r[s].valid && (seg_r[s].timer >= i_cfg_timeout);
+      seg_over[s] = seg_r[s].valid && (seg_r[s].timer > i_cfg_timeout);
+    end
+  end
+
+  assign read_due  = read_open_r && (read_timer_r >= i_cfg_timeout);
+  assign read_over = read_open_r && (read_timer_r > i_cfg_timeout);
+
   // ANSWER CLASSIFICATION
   // Anything for an ITAGL that is already closed (late after an abort, or
   // older than the last clear) is ignored without a count, because the
-  // columns may still deliver what they had launched.
-  assign open_ptr = seg_r[0].valid ? seg_r[0].itag : probe_ptr_r;
+  // columns may still deliver what they had launched. An answer past the
+  // bound is dropped the same way, since its column is aborted.
+  assign open_ptr  = seg_r[0].valid ? seg_r[0].itag : probe_ptr_r;
 
   always_comb begin
     for (int c = 0; c < COLS; c++) begin
       for (int s = 0; s < SEGS; s++) begin
-        stat_match[s][c] = i_stat_valid[c] && seg_r[s].valid && !seg_r[s].answered[c] &&
+        stat_hit[s][c] = i_stat_valid[c] && seg_r[s].valid && !seg_r[s].answered[c] &&
             (i_stat_itag[c] == seg_r[s].itag);
+        stat_match[s][c] = stat_hit[s][c] && !seg_over[s];
       end
 
       stat_ignore[c] = itag_older(i_stat_itag[c], open_ptr) ||
           (seg_r[0].valid && seg_r[0].aborted[c] && (i_stat_itag[c] == seg_r[0].itag)) ||
           (seg_r[1].valid && seg_r[1].aborted[c] && (i_stat_itag[c] == seg_r[1].itag));
-      stat_error[c] = i_stat_valid[c] && !stat_match[0][c] && !stat_match[1][c] && !stat_ignore[c];
+      stat_error[c] = i_stat_valid[c] && !stat_hit[0][c] && !stat_hit[1][c] && !stat_ignore[c];
     end
   end
 
@@ -175,9 +198,12 @@ module sby_col_seq
 
   always_comb begin
     for (int c = 0; c < COLS; c++) begin
-      beat_of_read[c] = i_beat_valid[c] && read_sel[c] && (i_beat_itag[c] == seg_r[0].itag);
+      beat_cut[c] = i_beat_valid[c] && read_sel[c] && (i_beat_itag[c] == seg_r[0].itag) &&
+          read_over;
+      beat_of_read[c] = i_beat_valid[c] && read_sel[c] && (i_beat_itag[c] == seg_r[0].itag) &&
+          !read_over;
       beat_take[c] = beat_of_read[c] && (!read_seen_r || (i_beat_qrow[c] > read_qrow_r));
-      beat_ignore[c] = itag_older(i_beat_itag[c], open_ptr) ||
+      beat_ignore[c] = itag_older(i_beat_itag[c], open_ptr) || beat_cut[c] ||
           (seg_r[0].valid && seg_r[0].aborted[c] && (i_beat_itag[c] == seg_r[0].itag));
       beat_error[c] = i_beat_valid[c] && !beat_take[c] && !beat_ignore[c];
     end
@@ -186,7 +212,7 @@ module sby_col_seq
   assign read_beat = |beat_of_read;
   assign read_take = (|beat_take) && !i_clear;
   assign read_last = |(beat_of_read & i_beat_last);
-  assign read_late = read_open_r && !read_beat && (read_timer_r >= i_cfg_timeout);
+  assign read_late = read_due && !read_beat;
   assign any_error = (|stat_error) || (|beat_error);
 
   // TIMEOUTS
@@ -195,8 +221,7 @@ module sby_col_seq
   // timer stays past the limit.
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      stat_late[s] = (seg_r[s].valid && (seg_r[s].timer >= i_cfg_timeout)) ?
-          (~seg_r[s].answered & ~stat_match[s]) : '0;
+      stat_late[s] = seg_due[s] ? (~seg_r[s].answered & ~stat_match[s]) : '0;
     end
 
     seg_abort[0] = stat_late[0] | (read_late ? read_sel : '0);
@@ -454,6 +479,24 @@ module sby_col_seq
   a_abort_one_itag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (seg_abort[0] == '0) || (seg_abort[1] == '0));
+
+  a_over_aborts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seg_over[0] && !i_clear |-> (~seg_r[0].answered & ~seg_abort[0]) == '0)
+  else $error("group %0d: column past COL_TIMEOUT not aborted", GROUP);
+
+  a_over_answer_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!seg_over[0] || ((seg_upd[0].to_read & ~seg_r[0].to_read) == '0)) &&
+        (!seg_over[1] || ((seg_upd[1].to_read & ~seg_r[1].to_read) == '0)));
+
+  a_over_read_aborts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_over && !i_clear |-> ((o_abort & read_sel) != '0) && !read_take);
+
+  a_bound_answer_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (stat_hit[0] & ~stat_match[0]) != '0 |-> seg_over[0]);
 
   a_timeouts_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) timeouts_r <= COUNT_W'(COLS));
