@@ -231,8 +231,10 @@ module sby_col_seq
     end
   end
 
+  // The ITAGL follows the older segment's aborts alone, which keeps the
+  // second segment's answer checks off the output. It is only read with an abort.
   assign o_abort      = seg_abort[0] | seg_abort[1];
-  assign o_abort_itag = (seg_abort[1] != '0) ? seg_r[1].itag : seg_r[0].itag;
+  assign o_abort_itag = (seg_abort[0] != '0) ? seg_r[0].itag : seg_r[1].itag;
 
   // STATUS COUNTS
   // Both counts are registered, so that no path runs from the column bus
@@ -479,6 +481,10 @@ module sby_col_seq
   a_abort_one_itag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (seg_abort[0] == '0) || (seg_abort[1] == '0));
+
+  a_abort_itag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (seg_abort[1] != '0) |-> o_abort_itag == seg_r[1].itag);
 
   a_over_aborts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
