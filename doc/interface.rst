@@ -247,7 +247,12 @@ Timeout. ``COL_TIMEOUT`` (cycles) bounds the wait for a status answer after a
 probe, for the first beat after a read and between two beats of a read. A
 column that misses it is aborted for that ITAGL, ``COL_TIMEOUTS`` counts one,
 the group's share of the event (its segment) is flagged truncated, and the
-group goes on with the remaining columns of the same ITAGL.
+group goes on with the remaining columns of the same ITAGL. The abort is
+raised in the first cycle t + n, with t the cycle of the probe, the read or
+the column's latest beat, in which n is above the ``COL_TIMEOUT`` value in
+force or equal to it with no answer or beat in that cycle (for the younger of
+two probes, the first such cycle in which no column of the older probe is
+aborted).
 
 Beat checks. A region beat is accepted only from the column being read, with
 the ITAGL of the read and a qrow above the previous beat of the read.
@@ -271,7 +276,10 @@ buffer has at least ``EOC_WATERMARK`` free region slots. The buffer holds 512
 slots, but shows at most 384 free, because it keeps 64 rows back so that the
 end and truncation flags of every trigger in flight always fit. A watermark
 above 384 therefore lets only the oldest trigger's readout start. The wait
-never applies to the oldest trigger in flight. A column never answers a
+never applies to the oldest trigger in flight. A waiting read is issued in the
+first cycle in which the free count is at or above the ``EOC_WATERMARK`` value
+in force, which after a write that lowers the value to the free count or below
+is the cycle after the write is applied. A column never answers a
 request faster than the nominal two cycles. Regions that reach a full group
 are dropped as described under "End-of-column overflow" in the section on
 events, streams and truncation.
