@@ -279,7 +279,11 @@ above 384 therefore lets only the oldest trigger's readout start. The wait
 never applies to the oldest trigger in flight. A waiting read is issued in the
 first cycle in which the free count is at or above the ``EOC_WATERMARK`` value
 in force, which after a write that lowers the value to the free count or below
-is the cycle after the write is applied. A column never answers a
+is the cycle after the write is applied. The free count is 384 less two for
+every row the buffer holds in its SRAM, its write queue or its open write row,
+plus one while the open row holds a single region, and never below zero. A
+flag-only row counts as a row, and the 12 entries that wait for the builder
+after the SRAM are not counted. A column never answers a
 request faster than the nominal two cycles. Regions that reach a full group
 are dropped as described under "End-of-column overflow" in the section on
 events, streams and truncation.
@@ -710,3 +714,7 @@ Where requests meet
      - one read-back block per SERVICE_PERIOD data blocks
    * - clear in the middle of a ccol
      - the ccol is closed with its held region before the marker
+   * - clear in the cycle in which the builder hands on the last part of an
+       event
+     - that part counts as sent before the clear, so the event leaves whole
+       and without the marker
