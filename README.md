@@ -232,33 +232,24 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass, because two units have no finished
-  layout. The stream assembler (40,237 cells in the layout flow) and the
-  event builder at two column groups (`event_builder_reduced`, `NUM_GROUPS`
-  2, 42,356 cells; the full builder is 173,971 cells in the flow, too large
-  for one run) were placed, clock-tree synthesized and globally routed
-  against the current SDC's predecessor, which differs only in the
-  retire-count budgets. The stream assembler showed +2.45 ns of setup slack
-  after clock tree synthesis and +2.21 ns after global routing. The builder
-  showed +0.02 ns after clock tree synthesis on the path from `i_ready` to
-  `o_retire_cnt`, which moved the retire-count budgets, and 0.00 ns after
-  global routing on the path from `i_ent_valid` to `o_pop`, with no hold
-  violation. Neither had finished detailed routing 3 hours 20 minutes after
-  its start, on 4 threads each. The stream assembler's first four router
-  passes ended with 38,603, 23,018, 21,156 and 2,784 violations (26 to 58
-  minutes each), and the builder's first two with 51,474 (68 minutes) and
-  33,764 (48 minutes). Units of 3,500 to 15,000 cells routed in 30 minutes
-  to 1.5 hours.
-- The event builder's layout path from `i_ent_valid` to `o_pop` has a
-  2.5 ns budget and reached exactly 0.00 ns of slack after global routing.
-  The EoC buffer's layout keeps 0.99 ns of setup slack on `i_pop`, so 0.5 ns
-  of that pair's budget could move to the builder if its routed layout
-  misses there.
-- The EoC buffer's layout meets hold at the slow corner by only 0.002 ns.
-- Some layouts were taken on earlier commits. Their RTL differs from the
-  current RTL only in the simulation-only assertion sections of the command
-  decoder, the TMR register and the event builder, so the synthesized logic
-  of every laid-out unit is the same.
+- Layout. LAYOUT_PLACEHOLDER
+- The event builder's path from the EoC view to the pop (`i_ent_valid` and
+  `i_ent` to `o_pop`) has 5.5 ns and keeps +0.25 ns in `make unit-timing`.
+  The old 2.5 ns path on the same pair lost its whole 0.55 ns of unit-timing
+  slack in layout. BUILDER_PATH_PLACEHOLDER
+- The flow repairs hold only up to global routing, and detailed routing
+  took about 0.15 ns of the margin away, so `HOLD_SLACK_MARGIN` is now
+  0.45 ns. The EoC buffer's layout on the RTL before its entry ring, re-run
+  with it, keeps +0.64 ns of hold at the slow corner and +0.30 ns at the
+  fast one, but its setup slack at the slow corner fell from +0.48 to
+  +0.12 ns. The other layouts of the table were made with a 0.2 ns margin
+  and have not been re-run.
+- The layouts of the table were taken on earlier commits. Their RTL differs
+  from the current RTL only in simulation-only assertion sections, except
+  for the EoC buffer (laid out before its entry ring replaced the prefetch)
+  and the column sequencer (laid out before its timeout compare learned to
+  cut an answer past a lowered `COL_TIMEOUT`). Neither has been laid out
+  again.
 - Whole-block timing is before placement, with zero wire length and an
   ideal clock (no clock tree, no gating-cell delay), so placement will use
   part of the +3.71 ns. The figure `make synth` prints before buffering is
@@ -267,25 +258,23 @@ or a weakness found, with its reason. No test is in
 - Unit timing is before placement, without wire load or clock latency, and
   times data pins only. In layout a unit's own clock latency counts against
   its outputs, and the reset input is timed too.
-- There is no top-level clock tree and no extracted wire between units. The
-  wire margins of `make pnr` are what is left for both. With the unit clock
-  ports fed at one time, the laid-out data connections keep 1.0 ns and the
-  clock requests 0.33 ns at the slow corner, after the power controller's
-  gate delay of 0.61 to 0.67 ns. With the flops of all units balanced, the
-  clock requests of the skid buffer, column sequencer, register file and
-  block splitter go negative, so the block needs its unit clock ports fed at
-  one time. The command decoder's clock passes no gate, so its branch needs a
-  delay matching the gate's, or the register file's clock port arrives late
-  against it by the gate delay, which the +0.25 ns hold margin of
-  `o_reg_addr` cannot absorb. The skid buffer is laid out with its one-bit
-  payload, so its tree understates the wide instances. Each corner is
-  computed with its own delays, the gated clock outputs are timed into the
-  SDC's 0.01 pF port load, and the hold composition takes each port's worst
-  hold slack over both corners.
+- There is no top-level clock tree and no extracted wire between units.
+  `doc/timing.rst` ("Clock skew between units") states the room the budgets
+  leave, 0.1 ns of skew between unit clock ports on each connection, and
+  the integrator must balance the tree at the unit clock ports, with a delay
+  on the command decoder's ungated branch that matches the gate. No run
+  checks this. The composition of the wire margins from the layouts' clock
+  insertion delays was dropped with the home-made sign-off scripts, and so
+  was the open-net check on the extracted parasitics, so an open inside a
+  routed net is caught by nothing (the flow's LVS is not run). The stock
+  latency report covers flops and SRAM macros only, so the power
+  controller's gate delay (0.61 to 0.67 ns at the slow corner in the earlier
+  sign-off) is no longer measured.
 - The SDC's output minimum delay (-0.2 ns) promises less than its input
   minimum delay (0.5 ns) assumes, so every connection relies on 0.3 ns of
-  its two ports' own hold slack. Every laid-out connection has it, with
-  +0.22 ns left at worst.
+  its two ports' own hold slack, and the skew allowance assumes each port
+  keeps 0.2 ns. `make pnr` fails only on negative hold, and some earlier
+  layouts show 0.15 to 0.20 ns of hold at the fast corner.
 - The event builder's retire count moved 1.0 ns of its pair's budget from
   the trigger manager, because the builder's path from `i_ready` had only
   1.0 ns and showed +0.02 ns after clock tree synthesis in its layout. The
@@ -294,12 +283,10 @@ or a weakness found, with its reason. No test is in
 - `doc/timing.rst` lists `o_alloc_ptr`, `o_retire_ptr` and `o_cfg` with the
   connections, but `make unit-timing` finds no path through logic on both
   sides of them.
-- The EoC buffer's clock request no longer reads the pop input, which came
+- The EoC buffer's clock request does not read the pop input, which comes
   too late from the event builder for the gate. Its clock therefore runs
-  while entries are shown or rows are stored, even when the builder does not
-  pop. This left 1e-6 at 4.04 % and raised 1e-3 from 32.4 % to 35.9 % of
-  flops clock-enabled. The EoC unit test's idle-clock check was changed with
-  it, to expect the clock on while entries are shown.
+  while the entry ring holds entries or rows are stored, even when the
+  builder does not pop. At 1e-3, 35.5 % of flops are clock-enabled.
 - The lane distributor forces the lanes' power-down from the reset input
   within the cycle, so `o_lane_pd` has a path from `i_rst_n` and a 4.0 ns
   budget.
@@ -309,18 +296,18 @@ or a weakness found, with its reason. No test is in
   12.5 ns period, because the testbench clock runs at 50 ns. The Verilator
   build of the netlist takes about 45 minutes and 11.4 GB, so it runs only
   outside CI.
-- The EoC buffer's full-size formal check is bounded at depth 9. Its deep
-  checks run at a reduced size, start the data registers at zero and allow
-  no clear and no reset after the first; random initial data, clear and
-  reset are checked only at full size to depth 9, and so is the three-row
-  prefetch realignment.
+- The EoC buffer's full-size formal check is bounded at depth 9, which does
+  not fill its 12-entry ring. Its deep checks run at a reduced size (three
+  ring entries), start the data registers at zero and allow no clear and no
+  reset after the first. Random initial data, clear and reset are checked
+  only at full size to depth 9. The ring alone is proved unbounded at full
+  size.
 - The event builder's select proofs are bounded (depth 9, and 14 for
   progress), at 2 groups with at most 2 or 3 events in the select, a
-  constant configuration and no clear except in `order_clear`. The queue and the select are proved
-  apart, the select assuming the head flags that the queue is proved to
-  give. In simulation the progress property counts only while every EoC
-  buffer is empty, with a bound of 3 cycles, and the rule that a followed
-  flag-only entry ends its event truncated is reached in formal only.
+  constant configuration and no clear except in `order_clear`. In
+  simulation the progress property counts only while every EoC buffer is
+  empty, with a bound of 2 cycles, and the rule that a followed flag-only
+  entry ends its event truncated is reached in formal only.
 - The hit-limit and mark proofs drive no clear (clears are checked in
   simulation only), prove the hit limit unbounded for limits 0 to 31 and
   bounded at depth 4 for larger ones, hold ToT (and, for the mark stage, the
@@ -333,7 +320,7 @@ or a weakness found, with its reason. No test is in
   the builder drains the segment itself, checks the specified lower bound
   and the prefix rule. It also compares EOC_OVERFLOW with the regions missing
   from the output, which is a comparison of two design outputs. The 396
-  figure includes the builder's queue depth.
+  figure includes the EoC buffer's 12-entry ring.
 - M06 is proved equivalent with Yosys `equiv_induct` on `sby_event_select`,
   not with eqy, because eqy cuts its partitions at matched flops and cannot
   relate `started_r` and `last_r`. The base case rests on both copies
@@ -359,11 +346,9 @@ or a weakness found, with its reason. No test is in
   a 65th trigger, assuming identical trials retire in the same cycle. A read
   of IN_FLIGHT cannot sample 3 cycles before to 1 cycle after the strobe of
   the trigger next to it on the command port, so only the last two cycles of
-  a strobe's window are checked. The abort after a COL_TIMEOUT write and the
-  read after an EOC_WATERMARK write are allowed 3 cycles, a tolerance the
-  specification does not state. The EOC_WATERMARK write is tested only as a
-  lowering to 0, and raises of SERVICE_PERIOD and EOC_WATERMARK are not
-  tested.
+  a strobe's window are checked. `top_write_meets_wait` still allows 3
+  cycles for the abort after a COL_TIMEOUT write and the read after an
+  EOC_WATERMARK write. MEET_PLACEHOLDER
 - The meeting tests were mended after a read-through with planted faults on
   copies: clear_meets now fails when no gap puts the clear in the strobe's
   cycle, col_error_idle requires the group's branch to be gated before each
@@ -378,11 +363,14 @@ or a weakness found, with its reason. No test is in
 - On a clear, `sby_event_order_check` restarts from what it has seen leave
   the builder, and `order_clear` checks order across clears only with the
   later stages left out, bounded at depth 9 (about six cycles of output),
-  with no trigger allocated in a clear's cycle. The top-level clear tests do
-  not reach a clear in the same cycle as an output beat that ends an event,
-  and the first region after a clear is not compared with the regions sent
-  before it. The checker's cover of a followed entry seen to its event's end
-  exists only in formal, and no cover task drives a clear.
+  with no trigger allocated in a clear's cycle. `top_clear_event_end`
+  reaches a clear in the cycle of an event's last beat and compares the
+  first region after a clear with those sent before it, but it reads the
+  builder's output handshake, so it fails on the netlist by design, and no
+  planted fault made its clear-specific checks fail first (the scoreboard or
+  an RTL assertion caught each). The checker's cover of a followed entry
+  seen to its event's end exists only in formal, and no cover task drives a
+  clear.
 - The lane distributor's `a_change_progress` counts only the cycles in which
   every framer that a pending format change still needs shows ready, and
   requires the new deal by the fifth of them. It says nothing about a change
@@ -397,11 +385,11 @@ or a weakness found, with its reason. No test is in
   `limit` and `mark`, which counts as a failure, never as a base-case trace.
   `limit_wide` and the covers caught neither, and a fault that loosens the
   order rule passed `unit_event_builder`.
-- Binary-tree mode with one cluster size at a time reaches 83.6 to 83.7 %
-  payload utilization for single pixels and 88.5 to 90.5 % for sizes 2 to 10
-  along eta, with at least 31 events waiting, so a stage ahead of the lanes
-  limits these workloads. Which stage was not measured. The 90 % target is
-  for random clusters, which reach 95.4 %.
+- Binary-tree mode with one cluster size at a time reaches 89.2 % payload
+  utilization for single pixels along phi and 90.1 % along eta, and 94.0 to
+  98.4 % for sizes 2 to 10, with at least 31 events waiting, so a stage
+  ahead of the lanes limits the single-pixel workloads. Which stage was not
+  measured. The 90 % target is for random clusters, which reach 98.1 %.
 - `top_readout_pace` runs at the nominal two-cycle column latency with no
   beat gaps and EOC_WATERMARK 16. Its bound is the planned figure 3 +
   regions + columns with hits, with 2 cycles of testbench slack.
@@ -415,6 +403,13 @@ or a weakness found, with its reason. No test is in
   on the coverage model.
 - In simulation there is no upset input, so the assertion twins of the TMR
   register's upset properties check the count against the disagree flags.
+- The unit testbenches of the event builder and the EoC buffer take their
+  stimulus seed from a constant, so `+SEED` has no effect and their three
+  runs differ only in Verilator's random reset values.
+- The abort rule for the younger of two outstanding probes (the first cycle
+  past the bound in which no column of the older probe is aborted) is stated
+  in `doc/interface.rst` from the RTL's rule of one abort ITAGL per cycle,
+  and no test drives it.
 - `.ci/run` installs missing tools with apt, but sby, eqy and slang are not
   Debian packages, so a machine without them stops with "required tool ...
   is not available".
