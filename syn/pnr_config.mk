@@ -31,6 +31,13 @@ ifneq ($(filter trigger_mgr stream_assembler,$(SBY_UNIT)),)
 export PLACE_DENSITY = 0.42
 endif
 
+# The builder's select registers take the EoC view straight from its inputs,
+# so at the 0.45 ns margin the hold repair wanted more buffers than its cap
+# allows (3,032 inserted, then RSZ-0060). It keeps the earlier 0.2 ns.
+ifneq ($(filter event_builder event_builder_reduced,$(SBY_UNIT)),)
+export HOLD_SLACK_MARGIN = 0.2
+endif
+
 # POWER GRID
 export PDN_TCL = $(SBY_ROOT)/syn/pnr_pdn.tcl
 
