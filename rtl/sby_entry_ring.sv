@@ -22,17 +22,10 @@ module sby_entry_ring
   localparam int unsigned FILL_W = $clog2(ENTRIES + APPEND_MAX + 1);
   localparam int unsigned ENTRY_W = $bits(sby_entry_t);
   localparam logic [ENTRIES-1:0] FIRST_SLOT = ENTRIES'(1);
-  localparam int unsigned BANKS = EOC_VIEW;
-  localparam int unsigned ROWS_PER_BANK = ENTRIES / BANKS;
-
-  // The banked view needs every bank to hold the same number of rows
-  if (ENTRIES % BANKS != 0) begin : g_entries_check
-    $error("ENTRIES (%0d) must be a multiple of EOC_VIEW (%0d)", ENTRIES, EOC_VIEW);
-  end
 
   // STATE
   // Both pointers are one-hot. A move is then a rotation, and the view mux
-  // selects are ORs of the head flops.
+  // is an AND-OR whose selects come straight from the head flops.
   logic [ENTRIES-1:0] head_r;  // oldest entry
   logic [ENTRIES-1:0] head_nxt;
   logic [ENTRIES-1:0] tail_r;  // next slot written
@@ -124,45 +117,13 @@ module sby_entry_ring
   end
 
   // VIEW
-  // Slot s sits in bank s % BANKS at row s / BANKS. The view covers EOC_VIEW
-  // consecutive slots, so it reads exactly one row of every bank, and a
-  // rotation by the head's bank puts the banks in view order.
-  logic [BANKS-1:0][ROWS_PER_BANK-1:0] row_sel;
-  logic [BANKS-1:0] rotate_sel;
-  logic [BANKS-1:0][ENTRY_W-1:0] bank_ent;
   logic [EOC_VIEW-1:0][ENTRY_W-1:0] view;
 
-  // A bank reads a row when the head is less than EOC_VIEW slots before it,
-  // and the bank of the head sets the rotation.
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      rotate_sel[b] = 1'b0;
-      for (int r = 0; r < ROWS_PER_BANK; r++) begin
-        rotate_sel[b] = rotate_sel[b] | head_r[b+BANKS*r];
-        row_sel[b][r] = 1'b0;
-        for (int j = 0; j < EOC_VIEW; j++) begin
-          row_sel[b][r] = row_sel[b][r] | head_r[(b+BANKS*r+ENTRIES-j)%ENTRIES];
-        end
-      end
-    end
-  end
-
-  // Bank reads
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      bank_ent[b] = '0;
-      for (int r = 0; r < ROWS_PER_BANK; r++) begin
-        bank_ent[b] = bank_ent[b] | (ent_r[b+BANKS*r] & {ENTRY_W{row_sel[b][r]}});
-      end
-    end
-  end
-
-  // Rotation
   always_comb begin
     for (int j = 0; j < EOC_VIEW; j++) begin
       view[j] = '0;
-      for (int b = 0; b < BANKS; b++) begin
-        view[j] = view[j] | (bank_ent[(b+j)%BANKS] & {ENTRY_W{rotate_sel[b]}});
+      for (int k = 0; k < ENTRIES; k++) begin
+        view[j] = view[j] | (ent_r[(k+j)%ENTRIES] & {ENTRY_W{head_r[k]}});
       end
       o_ent[j] = sby_entry_t'(view[j]);
       o_ent_valid[j] = j < int'(count_r);

@@ -204,7 +204,7 @@ The formal checks, with their kind, size and depth:
 | lane distributor | `prove` and `readback` unbounded (pdr), `readback` including a format change that reaches the new deal within 5 cycles in which the framers it needs show ready; `track` unbounded (k-induction, depth 3), `cover` at depth 24 | full |
 | command decoder | `prove` unbounded (pdr), `cover` at depth 12 | full |
 | EoC buffer | `bmc` bounded at depth 9 | full |
-| EoC buffer | `deep_order` and `deep_rest` bounded at depth 11, past the SRAM round trip (step 10); `overflow` and `overflow_no_trunc` bounded at depth 14 and 16, with real drops; covers at depth 13 and 14 | 4 rows, 2 flag rows, 4 ring entries |
+| EoC buffer | `deep_order` and `deep_rest` bounded at depth 11, past the SRAM round trip (step 10); `overflow` and `overflow_no_trunc` bounded at depth 14 and 16, with real drops; covers at depth 12 and 14 | 4 rows, 2 flag rows, 3 ring entries |
 | EoC entry ring | `prove` unbounded (k-induction, depth 2): one-hot head, tail at the head plus the count, arrival order in the slots, held count; `prove_view` unbounded (k-induction, depth 2): view a valid prefix from the head, pops in arrival order, a watched entry unchanged from its append to its pop, assuming the invariants of `prove`; `cover` at depth 16; clear and reset in any cycle | full, 12 entries |
 | event builder | `order` bounded at depth 9: regions in ccol and qrow order within an event, events in ITAG order, nothing after a stream end in a beat; `order_clear` the same with clears in any cycle, bounded at depth 9; `once` bounded at depth 9: a chosen entry leaves at most once and before its event ends; `progress` bounded at depth 14: with the output ready and the next event complete, the output is empty at most 2 cycles in a row; `cover` at depth 9 | select with 2 groups |
 | event builder, hit-limit stage | `limit` unbounded (k-induction, depth 3) against a reference with a per-event hit counter: dropped regions, truncation flags, configuration snapshot, handshake, no beat with two streams; `limit_wide` bounded at depth 4 for every 16-bit limit; `limit_cover` at depth 5 | hit limits 0 to 31 in the proof, no clear |
@@ -297,7 +297,7 @@ or a weakness found, with its reason. No test is in
   build of the netlist takes about 45 minutes and 11.4 GB, so it runs only
   outside CI.
 - The EoC buffer's full-size formal check is bounded at depth 9, which does
-  not fill its 12-entry ring. Its deep checks run at a reduced size (four
+  not fill its 12-entry ring. Its deep checks run at a reduced size (three
   ring entries), start the data registers at zero and allow no clear and no
   reset after the first. Random initial data, clear and reset are checked
   only at full size to depth 9. The ring alone is proved unbounded at full
