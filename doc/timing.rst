@@ -53,7 +53,7 @@ only flops. ``syn/port_budgets.py`` then walks the instance connections of
 ``rtl/sby_top.sv`` and lists every connection that is combinational in both
 units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
 both and fails when a pair leaves less than the margin. For the current RTL it
-lists 40 connections, grouped below by budget.
+lists 41 connections, grouped below by budget.
 
 .. list-table::
    :header-rows: 1
@@ -229,8 +229,11 @@ slow-corner Liberty.
      - slack (ns)
      - limiting path
    * - ``sby_event_builder``
-     - +0.55
-     - ``i_ent_valid`` to ``o_pop``
+     - +0.25
+     - ``i_ent`` (an ITAGL bit) to ``o_pop``
+   * - ``sby_eoc_buffer``
+     - +0.39
+     - ``i_pop`` to the entry ring's head
    * - ``sby_power_ctrl``
      - +0.57
      - ``i_req`` to the enable of a clock gate
@@ -249,9 +252,6 @@ slow-corner Liberty.
    * - ``sby_tot_packer``
      - +1.28
      - ``i_ready`` to ``o_ready``
-   * - ``sby_eoc_buffer``
-     - +1.45
-     - flop to ``o_empty``
    * - ``sby_lane_distributor``
      - +1.60
      - ``i_fr_ready`` to ``o_fr_valid``
@@ -259,8 +259,8 @@ slow-corner Liberty.
      - +2.07
      - flop to ``o_reg_addr``
    * - ``sby_col_seq``
-     - +2.96
-     - ``i_beat_itag`` to ``o_abort_itag``
+     - +3.07
+     - ``i_cfg_timeout`` to ``o_abort``
    * - ``sby_hitmap_encoder``
      - +3.28
      - ``i_ready`` to ``o_ready``

@@ -123,40 +123,41 @@ testbenches.
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 30 of 30 tasks pass (9 unbounded proofs, 11 bounded at depth 4 to 16, 10 covers) | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 23.7 minutes on the 8 cores beside two layouts using 4 threads each (lint 13 s, elab 15 s, test 914 s, mutants 341 s, formal 114 s, coverage 26 s); 151 passed, 0 failed. Two cores took 40.2 minutes for the earlier set of 126 checks and have not been timed with the current set of 151 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
-| Whole block: cells, flops, area | 290,975 cells, 27,943 flops, 6.33 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,811 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
+| Whole block: cells, flops, area | 245,037 cells, 28,055 flops, 5.89 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
+| Event builder and the eight EoC buffers (without SRAM) | 146,584 cells (24,193 and 122,391), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (26,330 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | all 14 units met, from +0.55 ns (event builder) to +5.70 ns (block splitter); register file +0.70, EoC buffer +1.45 with the SRAM's slow Liberty | at least 0 | `make unit-timing` |
-| Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | all 14 units met, from +0.25 ns (event builder, view to pop) to +5.70 ns (block splitter); EoC buffer +0.39 (pop to the ring's head) with the SRAM's slow Liberty, register file +0.70 | at least 0 | `make unit-timing` |
+| Connections through logic on both sides of a unit boundary | 41, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers (5.72 sequential, 0.42 combinational, 0.45 clock), 43.1 mW at 1e-3 (30.4, 10.0, 2.26), 100 % of 1,005,790 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 12 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the layouts of the stream assembler and of the event builder at two groups did not finish detailed routing (see known issues) | every unit passes | `make pnr` |
 
-The cells per unit of the last `make synth` (typical-library areas) are:
+The cells per unit of the last `make synth` (typical-library areas), run
+before the column sequencer's timeout change, are:
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
-| event builder | 1 | 123,006 | 42.3 % | 6,424 | 1,381,777 |
-| EoC buffer (without its SRAM) | 8 | 69,459 | 23.9 % | 11,312 | 1,209,410 |
-| stream assembler | 1 | 39,437 | 13.6 % | 2,272 | 512,216 |
-| column sequencer | 8 | 19,805 | 6.8 % | 1,712 | 287,066 |
-| trigger manager | 1 | 12,091 | 4.2 % | 1,594 | 220,633 |
-| skid buffer | 4 | 9,404 | 3.2 % | 2,306 | 189,247 |
-| ToT packer | 1 | 5,893 | 2.0 % | 549 | 86,694 |
-| hit-map encoder | 1 | 5,265 | 1.8 % | 593 | 81,081 |
-| registers | 1 | 3,116 | 1.1 % | 409 | 48,391 |
-| lane framer | 4 | 1,789 | 0.6 % | 528 | 45,784 |
-| lane distributor | 1 | 882 | 0.3 % | 135 | 14,738 |
+| EoC buffer (without its SRAM) | 8 | 122,391 | 49.9 % | 16,312 | 1,867,694 |
+| stream assembler | 1 | 39,437 | 16.1 % | 2,272 | 512,216 |
+| event builder | 1 | 24,193 | 9.9 % | 1,536 | 291,159 |
+| column sequencer | 8 | 19,805 | 8.1 % | 1,712 | 287,066 |
+| trigger manager | 1 | 12,156 | 5.0 % | 1,594 | 221,143 |
+| skid buffer | 4 | 9,404 | 3.8 % | 2,306 | 189,247 |
+| ToT packer | 1 | 5,771 | 2.4 % | 549 | 85,224 |
+| hit-map encoder | 1 | 5,265 | 2.1 % | 593 | 81,081 |
+| registers | 1 | 3,116 | 1.3 % | 409 | 48,391 |
+| lane framer | 4 | 1,789 | 0.7 % | 528 | 45,784 |
+| lane distributor | 1 | 882 | 0.4 % | 135 | 14,738 |
 | block splitter | 1 | 533 | 0.2 % | 72 | 8,265 |
 | command decoder | 1 | 203 | 0.1 % | 37 | 3,638 |
 | power controller | 1 | 86 | 0.0 % | 0 | 1,368 |
 
-The event builder's eight entry queues hold most of its cells, and the EoC
-buffers are mostly flops. The earlier 535,256 cells came from one flat ABC
-mapping of the whole block, which duplicates far more logic than a mapping
-per unit. The shared copy load of the triplicated register, the sequencer's
-unreset region data, and the narrower queue refill and slot routes of the
-builder removed about 9,000 further cells.
+The EoC buffers now hold most of the cells. Each keeps the 12 entries that
+the builder reads in a ring with four 12:1 view muxes, where the builder
+used to hold six entries per group behind a five-way mux for every pop
+count. The earlier 535,256 cells came from one flat ABC mapping of the whole
+block, which duplicates far more logic than a mapping per unit.
 
 The layouts of `make pnr`, each signed off with `syn/pnr.sh --signoff`
 against the SDC in this repository (extracted parasitics, propagated
@@ -233,6 +234,14 @@ or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
 - Layout. LAYOUT_PLACEHOLDER
+- The event builder and the eight EoC buffers are 146,584 cells in
+  `make synth`, above the 140,000 aimed at for this change. The builder fell
+  from 123,006 to 24,193 cells, but each EoC buffer grew by about 6,600
+  cells, most of it the four 12:1 view muxes of its entry ring. A banked
+  view (one row of each of four banks, then a rotation) took about 780
+  cells per buffer off in `make unit-timing`, but it needs a multiple of four
+  ring entries, which put the SRAM round trip of the reduced formal buffer
+  past the time limit of its deep tasks, so it was not kept.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 5.5 ns and keeps +0.25 ns in `make unit-timing`.
   The old 2.5 ns path on the same pair lost its whole 0.55 ns of unit-timing
