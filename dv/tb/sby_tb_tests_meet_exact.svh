@@ -281,8 +281,10 @@
   // in cycle probe + k, the new one from the cycle the write is applied. The
   // column has missed at the end of the first cycle k with k at or above
   // that value and no answer, so an answer in cycle probe + k is still taken
-  // only when k equals the value. Each setting is tried with the answer in
-  // the last cycle taken and in the cycle after it.
+  // only when k equals the value. The abort is raised in that cycle k, which
+  // for the late answer is the cycle before it or the cycle of the answer.
+  // Each setting is tried with the answer in the last cycle taken and in the
+  // cycle after it.
   longint ccol10_answer = -1;  // last status answer on ccol 10
 
   always @(posedge tb_top.smp) if (tb_top.rst_n && tb_top.col_stat_valid[9]) ccol10_answer = cycle;
@@ -384,7 +386,7 @@
                 summary
                 ));
     end else begin
-      // One cycle later: aborted, not before the cycle it missed in
+      // One cycle later: aborted in the cycle it missed in
       sb.accepted[index].late_column(9);
       if (!aborted || counted != 1)
         tb_fail($sformatf(
@@ -399,6 +401,16 @@
                 "ccol 10 aborted in cycle probe + %0d, before it missed the bound in probe + %0d:%s",
                 abort_cycle[9] - probe,
                 miss,
+                summary
+                ));
+      if (abort_cycle[9] != probe + longint'(miss))
+        tb_fail($sformatf(
+                "ccol 10 aborted in cycle probe + %0d, expected probe + %0d, the first cycle past COL_TIMEOUT %0d in force or at it with no answer:%s",
+                abort_cycle[9] - probe,
+                miss,
+                timeout_in_force(
+                    old_timeout, new_timeout, write_at, miss
+                ),
                 summary
                 ));
     end
