@@ -509,9 +509,9 @@
   endtask
 
   // EOC_WATERMARK LOWERED WHILE A READ WAITS
-  // The waiting read may go from the cycle the write is applied, never
-  // sent_before. With raise set, the watermark is first raised to 512 and the
-  // read must wait through it.
+  // The waiting read goes in the first cycle that 0 is in force, the cycle
+  // after the write is applied. With raise set, the watermark is first raised
+  // to 512 and the read must wait through it.
   task automatic watermark_lower_trial(int tag, bit raise, ref string summary);
     int held_index;
     int waiting_index;
@@ -543,6 +543,12 @@
     if (read_cycle[3] < applied)
       tb_fail($sformatf(
               "the waiting read of ccol 4 went in cycle %0d, before EOC_WATERMARK 0 was applied in %0d",
+              read_cycle[3],
+              applied
+              ));
+    if (read_cycle[3] != applied)
+      tb_fail($sformatf(
+              "the waiting read of ccol 4 went in cycle %0d, expected %0d, the first cycle with EOC_WATERMARK 0 in force",
               read_cycle[3],
               applied
               ));
