@@ -170,10 +170,23 @@
                 )
                 ));
 
-      if (ended) begin
-        // Left before the clear, or in its cycle
-        outcome = (ended_at == trial.clear_at) ? "ended-at-clear" : "left";
-        if (ended_at == trial.clear_at) met = 1;
+      if (ended && ended_at == trial.clear_at) begin
+        // Last part handed on in the clear's cycle: sent before it, whole
+        outcome = "ended-at-clear";
+        met = 1;
+        if (got.size() != trig.regions.size() || truncated != 0 || sent_after.size() != 0)
+          tb_fail($sformatf(
+                  "%s: its last part left the builder in cycle %0d, the cycle the clear reached the units, so it must leave whole and without the marker, yet it holds %0d of %0d regions with marker %0d and %0d regions sent after the clear",
+                  where,
+                  ended_at,
+                  got.size(),
+                  trig.regions.size(),
+                  truncated,
+                  sent_after.size()
+                  ));
+      end else if (ended) begin
+        // Left before the clear
+        outcome = "left";
         if (got.size() != trig.regions.size() || truncated != 0)
           tb_fail($sformatf(
                   "%s: its end left the builder in cycle %0d, the clear reached the units in %0d, yet it holds %0d of %0d regions with marker %0d",
