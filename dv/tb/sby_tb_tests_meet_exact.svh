@@ -673,6 +673,112 @@
   localparam int POLL_SPACING = 6;
   localparam int RAISED_WATERMARK = 400;
 
+  // EOC_WATERMARK RAISED TO THE FREE COUNT
+  // The lanes hold the builder in an event of groups 1 to 4 that the back end
+  // cannot take whole, while the next event stores a segment of count regions
+  // in the empty group 0. Its first 12 regions wait for the builder after the
+  // SRAM and are not counted, and the rest take one row per two regions. A
+  // raise to that free count lets the read of ccol 4 for a third event go
+  // while the lanes are held, and a raise to one above it holds the read
+  // until they are released.
+  localparam int RING_ENTRIES = EOC_GROUP_CAPACITY - EOC_SHOWN_FREE;
+
+  function automatic int free_count_of(int count);
+    int rows = (count > RING_ENTRIES) ? (count - RING_ENTRIES + 1) / 2 : 0;
+    return (2 * rows > EOC_SHOWN_FREE) ? 0 : EOC_SHOWN_FREE - 2 * rows;
+  endfunction
+
+  task automatic watermark_free_trial(int count, int above, ref string summary);
+    sby_tb_hit_set hits;
+    int stored_index;
+    int waiting_index;
+    int free_count;
+    int watermark;
+    longint previous_read;
+    longint start;
+    longint applied;
+    longint released;
+
+    free_count = free_count_of(count);
+    watermark  = free_count + above;
+    reg_write(ADDR_EOC_WATERMARK, 0);
+    hold_lanes(1);
+    wait_cycles(8);
+
+    // Builder held, then the stored segment
+    hits = region_set(7, 0, 192);
+    merge(hits, region_set(13, 0, 192));
+    merge(hits, region_set(19, 0, 192));
+    merge(hits, region_set(25, 0, 192));
+    stored_index = sb.accepted.size() + 1;
+    sb.gen.push_directed(hits);
+    send_trigger('h5B + above);
+    hits = region_set(1, 0, count - count / 2);
+    merge(hits, region_set(2, 0, count / 2));
+    sb.gen.push_directed(hits);
+    send_trigger('h5D + above);
+    wait_cmds();
+    if (sb.accepted.size() != stored_index + 1) tb_fail("the two triggers were not both accepted");
+    start = cycle;
+    while (read_cycle[1] < sb.accepted[stored_index].accept_cycle || beat_cycle[1] <= read_cycle[1] ||
+           cycle - beat_cycle[1] < 40) begin
+      @(negedge i_clk);
+      if (cycle - start > 3000) tb_fail("the segment in group 0 was never read");
+    end
+
+    // Raise, then the waiting read
+    reg_write(ADDR_EOC_WATERMARK, watermark);
+    applied = sb.value_from[ADDR_EOC_WATERMARK][$];
+    previous_read = read_cycle[3];
+    hits = region_set(4, 50, 3);
+    waiting_index = sb.accepted.size();
+    sb.gen.push_directed(hits);
+    send_trigger('h5F + above);
+    wait_cmds();
+    wait_cycles(200);
+    if (sb.accepted.size() != waiting_index + 1) tb_fail("the third trigger was not accepted");
+    if (probe_cycle[3] < sb.accepted[waiting_index].accept_cycle)
+      tb_fail("ccol 4 was not probed for the third event");
+    summary = {
+      summary,
+      $sformatf(
+          " [%0d regions, free count %0d, EOC_WATERMARK %0d from cycle %0d: ccol 4 read %s]",
+          count,
+          free_count,
+          watermark,
+          applied,
+          (read_cycle[3] == previous_read) ? "waits" : $sformatf(
+              "%0d cycles after its probe", read_cycle[3] - probe_cycle[3])
+      )
+    };
+    if (above == 0 && read_cycle[3] == previous_read)
+      tb_fail($sformatf(
+              "EOC_WATERMARK %0d: the read of ccol 4 waits, although group 0 holds %0d regions and shows %0d free:%s",
+              watermark,
+              count,
+              free_count,
+              summary
+              ));
+    if (above != 0 && read_cycle[3] != previous_read)
+      tb_fail($sformatf(
+              "EOC_WATERMARK %0d: ccol 4 read in cycle %0d, although group 0 holds %0d regions and shows only %0d free:%s",
+              watermark,
+              read_cycle[3],
+              count,
+              free_count,
+              summary
+              ));
+
+    // Release
+    align_commands(released);
+    ser_hold = 0;
+    drain();
+    if (read_cycle[3] == previous_read) tb_fail("ccol 4 was never read after the release");
+    if (above != 0 && read_cycle[3] < released)
+      tb_fail("ccol 4 read before the lanes were released");
+    reg_write(ADDR_EOC_WATERMARK, 192);
+  endtask
+
   task automatic test_watermark_raise();
     sby_tb_hit_set hits;
     int held_index;
@@ -757,6 +863,13 @@
     drain();
     reg_write(ADDR_EOC_WATERMARK, 192);
     reg_write(ADDR_SERVICE_PERIOD, 8);
+
+    // Raises at and just above the free count
+    summary = "";
+    for (int count = 200; count <= 201; count++)
+      for (int above = 0; above < 2; above++) watermark_free_trial(count, above, summary);
+    $display("EOC_WATERMARK raised to the free count of group 0:%s", summary);
+
     sb.gen.occupancy = 1e-4;
     send_triggers(4, 3, 20);
     finish_checks();
