@@ -441,8 +441,10 @@ reaches the units counts as sent before it.
        when the last one sent had islast clear, or nothing when it had
        islast set, then the marker; an event not started is its tag and the
        marker; every event holds a prefix of its regions with none
-       repeated. At least one clear must meet a beat that ends an event,
-       one must close a ccol and one must come after a closed ccol
+       repeated. An event whose last part the builder hands on in the
+       clear's cycle is whole, without the marker and with nothing sent
+       after the clear. At least one clear must meet a beat that ends an
+       event, one must close a ccol and one must come after a closed ccol
    * - ``top_timeout_write_exact``
      - ccol 10 answers its probe in the last cycle the bound allows and in
        the cycle after it, for COL_TIMEOUT raised from 20 to 40 in the
@@ -451,14 +453,15 @@ reaches the units counts as sent before it.
        the wait reaches 30, in that cycle, and one and two cycles after it
      - the answer in the last cycle is taken with no abort, a whole event
        and COL_TIMEOUTS +0; the answer a cycle later is cut, with the abort
-       no earlier than the cycle the column missed, COL_TIMEOUTS +1 and the
-       marker with the other ccols whole
+       in exactly the first cycle t + n with n above the COL_TIMEOUT in
+       force, or equal to it and no answer, COL_TIMEOUTS +1 and the marker
+       with the other ccols whole
    * - ``top_watermark_write_exact``
      - EOC_WATERMARK lowered to 0 while the read of ccol 4 waits behind 330
        regions of an older event in group 0, lanes held, three times, once
        after a raise to 512 during the wait
-     - no read of ccol 4 during the raise, and the read no earlier than the
-       cycle from which 0 holds; both events whole
+     - no read of ccol 4 during the raise, and the read in exactly the
+       first cycle in which 0 is in force; both events whole
    * - ``top_service_period_raise``
      - SERVICE_PERIOD raised from 10 to 11, 12 and 30, and from 20 to 60,
        while a read-back block waits behind a backlog on one held lane and
@@ -470,11 +473,17 @@ reaches the units counts as sent before it.
      - four lanes, SERVICE_PERIOD 1, EOC_WATERMARK raised from 192 to 400
        while the read of ccol 4 waits behind 330 regions of an older event,
        then a third event with regions in ccol 31 only; IN_FLIGHT read
-       every six cycles after the lanes are released
+       every six cycles after the lanes are released. Then, with the lanes
+       holding the builder in an event of 768 regions in groups 1 to 4, a
+       segment of 200 or 201 regions stored in the empty group 0 and
+       EOC_WATERMARK raised from 0 to its free count (196 or 194) or one
+       above, before a trigger with regions in ccol 4
      - no read while the lanes are held; ccol 4 read no earlier than 3
        cycles before the last sample that still counts the oldest event,
        and ccol 31 no earlier than 3 cycles before the last sample that
-       counts two; every event whole
+       counts two. At the free count the read of ccol 4 goes while the
+       lanes are held, one above it waits for the release; every event
+       whole
 
 Command port and triggers
 -------------------------
