@@ -170,10 +170,23 @@
                 )
                 ));
 
-      if (ended) begin
-        // Left before the clear, or in its cycle
-        outcome = (ended_at == trial.clear_at) ? "ended-at-clear" : "left";
-        if (ended_at == trial.clear_at) met = 1;
+      if (ended && ended_at == trial.clear_at) begin
+        // Last part handed on in the clear's cycle: sent before it, whole
+        outcome = "ended-at-clear";
+        met = 1;
+        if (got.size() != trig.regions.size() || truncated != 0 || sent_after.size() != 0)
+          tb_fail($sformatf(
+                  "%s: its last part left the builder in cycle %0d, the cycle the clear reached the units, so it must leave whole and without the marker, yet it holds %0d of %0d regions with marker %0d and %0d regions sent after the clear",
+                  where,
+                  ended_at,
+                  got.size(),
+                  trig.regions.size(),
+                  truncated,
+                  sent_after.size()
+                  ));
+      end else if (ended) begin
+        // Left before the clear
+        outcome = "left";
         if (got.size() != trig.regions.size() || truncated != 0)
           tb_fail($sformatf(
                   "%s: its end left the builder in cycle %0d, the clear reached the units in %0d, yet it holds %0d of %0d regions with marker %0d",
@@ -281,8 +294,10 @@
   // in cycle probe + k, the new one from the cycle the write is applied. The
   // column has missed at the end of the first cycle k with k at or above
   // that value and no answer, so an answer in cycle probe + k is still taken
-  // only when k equals the value. Each setting is tried with the answer in
-  // the last cycle taken and in the cycle after it.
+  // only when k equals the value. The abort is raised in that cycle k, which
+  // for the late answer is the cycle before it or the cycle of the answer.
+  // Each setting is tried with the answer in the last cycle taken and in the
+  // cycle after it.
   longint ccol10_answer = -1;  // last status answer on ccol 10
 
   always @(posedge tb_top.smp) if (tb_top.rst_n && tb_top.col_stat_valid[9]) ccol10_answer = cycle;
@@ -384,7 +399,7 @@
                 summary
                 ));
     end else begin
-      // One cycle later: aborted, not before the cycle it missed in
+      // One cycle later: aborted in the cycle it missed in
       sb.accepted[index].late_column(9);
       if (!aborted || counted != 1)
         tb_fail($sformatf(
@@ -399,6 +414,16 @@
                 "ccol 10 aborted in cycle probe + %0d, before it missed the bound in probe + %0d:%s",
                 abort_cycle[9] - probe,
                 miss,
+                summary
+                ));
+      if (abort_cycle[9] != probe + longint'(miss))
+        tb_fail($sformatf(
+                "ccol 10 aborted in cycle probe + %0d, expected probe + %0d, the first cycle past COL_TIMEOUT %0d in force or at it with no answer:%s",
+                abort_cycle[9] - probe,
+                miss,
+                timeout_in_force(
+                    old_timeout, new_timeout, write_at, miss
+                ),
                 summary
                 ));
     end
@@ -497,9 +522,9 @@
   endtask
 
   // EOC_WATERMARK LOWERED WHILE A READ WAITS
-  // The waiting read may go from the cycle the write is applied, never
-  // sent_before. With raise set, the watermark is first raised to 512 and the
-  // read must wait through it.
+  // The waiting read goes in the first cycle that 0 is in force, the cycle
+  // after the write is applied. With raise set, the watermark is first raised
+  // to 512 and the read must wait through it.
   task automatic watermark_lower_trial(int tag, bit raise, ref string summary);
     int held_index;
     int waiting_index;
@@ -531,6 +556,12 @@
     if (read_cycle[3] < applied)
       tb_fail($sformatf(
               "the waiting read of ccol 4 went in cycle %0d, before EOC_WATERMARK 0 was applied in %0d",
+              read_cycle[3],
+              applied
+              ));
+    if (read_cycle[3] != applied)
+      tb_fail($sformatf(
+              "the waiting read of ccol 4 went in cycle %0d, expected %0d, the first cycle with EOC_WATERMARK 0 in force",
               read_cycle[3],
               applied
               ));
@@ -642,6 +673,112 @@
   localparam int POLL_SPACING = 6;
   localparam int RAISED_WATERMARK = 400;
 
+  // EOC_WATERMARK RAISED TO THE FREE COUNT
+  // The lanes hold the builder in an event of groups 1 to 4 that the back end
+  // cannot take whole, while the next event stores a segment of count regions
+  // in the empty group 0. Its first 12 regions wait for the builder after the
+  // SRAM and are not counted, and the rest take one row per two regions. A
+  // raise to that free count lets the read of ccol 4 for a third event go
+  // while the lanes are held, and a raise to one above it holds the read
+  // until they are released.
+  localparam int RING_ENTRIES = EOC_GROUP_CAPACITY - EOC_SHOWN_FREE;
+
+  function automatic int free_count_of(int count);
+    int rows = (count > RING_ENTRIES) ? (count - RING_ENTRIES + 1) / 2 : 0;
+    return (2 * rows > EOC_SHOWN_FREE) ? 0 : EOC_SHOWN_FREE - 2 * rows;
+  endfunction
+
+  task automatic watermark_free_trial(int count, int above, ref string summary);
+    sby_tb_hit_set hits;
+    int stored_index;
+    int waiting_index;
+    int free_count;
+    int watermark;
+    longint previous_read;
+    longint start;
+    longint applied;
+    longint released;
+
+    free_count = free_count_of(count);
+    watermark  = free_count + above;
+    reg_write(ADDR_EOC_WATERMARK, 0);
+    hold_lanes(1);
+    wait_cycles(8);
+
+    // Builder held, then the stored segment
+    hits = region_set(7, 0, 192);
+    merge(hits, region_set(13, 0, 192));
+    merge(hits, region_set(19, 0, 192));
+    merge(hits, region_set(25, 0, 192));
+    stored_index = sb.accepted.size() + 1;
+    sb.gen.push_directed(hits);
+    send_trigger('h5B + above);
+    hits = region_set(1, 0, count - count / 2);
+    merge(hits, region_set(2, 0, count / 2));
+    sb.gen.push_directed(hits);
+    send_trigger('h5D + above);
+    wait_cmds();
+    if (sb.accepted.size() != stored_index + 1) tb_fail("the two triggers were not both accepted");
+    start = cycle;
+    while (read_cycle[1] < sb.accepted[stored_index].accept_cycle || beat_cycle[1] <= read_cycle[1] ||
+           cycle - beat_cycle[1] < 40) begin
+      @(negedge i_clk);
+      if (cycle - start > 3000) tb_fail("the segment in group 0 was never read");
+    end
+
+    // Raise, then the waiting read
+    reg_write(ADDR_EOC_WATERMARK, watermark);
+    applied = sb.value_from[ADDR_EOC_WATERMARK][$];
+    previous_read = read_cycle[3];
+    hits = region_set(4, 50, 3);
+    waiting_index = sb.accepted.size();
+    sb.gen.push_directed(hits);
+    send_trigger('h5F + above);
+    wait_cmds();
+    wait_cycles(200);
+    if (sb.accepted.size() != waiting_index + 1) tb_fail("the third trigger was not accepted");
+    if (probe_cycle[3] < sb.accepted[waiting_index].accept_cycle)
+      tb_fail("ccol 4 was not probed for the third event");
+    summary = {
+      summary,
+      $sformatf(
+          " [%0d regions, free count %0d, EOC_WATERMARK %0d from cycle %0d: ccol 4 read %s]",
+          count,
+          free_count,
+          watermark,
+          applied,
+          (read_cycle[3] == previous_read) ? "waits" : $sformatf(
+              "%0d cycles after its probe", read_cycle[3] - probe_cycle[3])
+      )
+    };
+    if (above == 0 && read_cycle[3] == previous_read)
+      tb_fail($sformatf(
+              "EOC_WATERMARK %0d: the read of ccol 4 waits, although group 0 holds %0d regions and shows %0d free:%s",
+              watermark,
+              count,
+              free_count,
+              summary
+              ));
+    if (above != 0 && read_cycle[3] != previous_read)
+      tb_fail($sformatf(
+              "EOC_WATERMARK %0d: ccol 4 read in cycle %0d, although group 0 holds %0d regions and shows only %0d free:%s",
+              watermark,
+              read_cycle[3],
+              count,
+              free_count,
+              summary
+              ));
+
+    // Release
+    align_commands(released);
+    ser_hold = 0;
+    drain();
+    if (read_cycle[3] == previous_read) tb_fail("ccol 4 was never read after the release");
+    if (above != 0 && read_cycle[3] < released)
+      tb_fail("ccol 4 read before the lanes were released");
+    reg_write(ADDR_EOC_WATERMARK, 192);
+  endtask
+
   task automatic test_watermark_raise();
     sby_tb_hit_set hits;
     int held_index;
@@ -726,6 +863,13 @@
     drain();
     reg_write(ADDR_EOC_WATERMARK, 192);
     reg_write(ADDR_SERVICE_PERIOD, 8);
+
+    // Raises at and just above the free count
+    summary = "";
+    for (int count = 200; count <= 201; count++)
+      for (int above = 0; above < 2; above++) watermark_free_trial(count, above, summary);
+    $display("EOC_WATERMARK raised to the free count of group 0:%s", summary);
+
     sb.gen.occupancy = 1e-4;
     send_triggers(4, 3, 20);
     finish_checks();
