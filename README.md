@@ -357,7 +357,13 @@ or a weakness found, with its reason. No test is in
   the trigger next to it on the command port, so only the last two cycles of
   a strobe's window are checked. `top_write_meets_wait` still allows 3
   cycles for the abort after a COL_TIMEOUT write and the read after an
-  EOC_WATERMARK write. MEET_PLACEHOLDER
+  EOC_WATERMARK write. `top_timeout_write_exact`,
+  `top_watermark_write_exact`, `top_watermark_raise` and
+  `top_service_period_raise` check the exact cycles and outcomes that the
+  specification now gives for raises and lowerings. The specification does
+  not say in which cycle a region on a column bus starts to count in the
+  free count, so the watermark tests leave the group's last write a few
+  cycles before the write of EOC_WATERMARK.
 - The meeting tests were mended after a read-through with planted faults on
   copies: clear_meets now fails when no gap puts the clear in the strobe's
   cycle, col_error_idle requires the group's branch to be gated before each
