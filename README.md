@@ -362,8 +362,8 @@ or a weakness found, with its reason. No test is in
   `top_service_period_raise` check the exact cycles and outcomes that the
   specification now gives for raises and lowerings. The specification does
   not say in which cycle a region on a column bus starts to count in the
-  free count, so the watermark tests leave the group's last write a few
-  cycles before the write of EOC_WATERMARK.
+  free count, so `top_watermark_raise` writes EOC_WATERMARK only after the
+  group's segment has been stored.
 - The meeting tests were mended after a read-through with planted faults on
   copies: clear_meets now fails when no gap puts the clear in the strobe's
   cycle, col_error_idle requires the group's branch to be gated before each
