@@ -130,7 +130,7 @@ testbenches.
 | Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | all 14 units met, from +0.25 ns (event builder, view to pop) to +5.70 ns (block splitter); EoC buffer +0.39 (pop to the ring's head) with the SRAM's slow Liberty, register file +0.70 | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 41, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
-| Power, typical corner, before placement, 4,000-cycle window | 6.60 mW at 1e-6 and 1 MHz triggers (5.72 sequential, 0.42 combinational, 0.45 clock), 43.1 mW at 1e-3 (30.4, 10.0, 2.26), 100 % of 1,005,790 cell pins annotated from the VCD | reported | `make power` |
+| Power, typical corner, before placement, 4,000-cycle window | 5.49 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.1 mW at 1e-3 (36.4, 8.56, 2.74), 100 % of 867,263 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 12 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the layouts of the stream assembler and of the event builder at two groups did not finish detailed routing (see known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas), run
@@ -263,7 +263,7 @@ or a weakness found, with its reason. No test is in
   ideal clock (no clock tree, no gating-cell delay), so placement will use
   part of the +3.71 ns. The figure `make synth` prints before buffering is
   not a timing result. The cell count depends on how ABC is split (535,256
-  cells flat, 290,975 one unit at a time).
+  cells flat, 245,037 one unit at a time).
 - Unit timing is before placement, without wire load or clock latency, and
   times data pins only. In layout a unit's own clock latency counts against
   its outputs, and the reset input is timed too.
@@ -299,6 +299,8 @@ or a weakness found, with its reason. No test is in
 - The lane distributor forces the lanes' power-down from the reset input
   within the cycle, so `o_lane_pd` has a path from `i_rst_n` and a 4.0 ns
   budget.
+- `make synth`, `make netlist-sim` and `make power` were last run before the
+  column sequencer's timeout change, which touches only that unit.
 - `make netlist-sim` and `make power` run on the netlist before placement,
   with no clock tree and no timing, three tests and one power window of
   4,000 cycles on seed 1. The VCD time stamps are divided by 4 to the
