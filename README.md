@@ -305,7 +305,7 @@ or a weakness found, with its reason. No test is in
   with no clock tree and no timing, three tests and one power window of
   4,000 cycles on seed 1. The VCD time stamps are divided by 4 to the
   12.5 ns period, because the testbench clock runs at 50 ns. The Verilator
-  build of the netlist takes about 45 minutes and 11.4 GB, so it runs only
+  build of the netlist takes about 35 minutes and 9.8 GB, so it runs only
   outside CI.
 - The EoC buffer's full-size formal check is bounded at depth 9, which does
   not fill its 12-entry ring. Its deep checks run at a reduced size (three
