@@ -118,11 +118,11 @@ testbenches.
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.91 (2.96 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 99.9 % (347 of 347 lines, 411 of 412 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's points) | 99.9 % (333 of 333 lines, 413 of 414 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
 | Test plan cover points | 384 of 384 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
-| Formal checks | 30 of 30 tasks pass (9 unbounded proofs, 11 bounded at depth 4 to 16, 10 covers) | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 23.7 minutes on the 8 cores beside two layouts using 4 threads each (lint 13 s, elab 15 s, test 914 s, mutants 341 s, formal 114 s, coverage 26 s); 151 passed, 0 failed. Two cores took 40.2 minutes for the earlier set of 126 checks and have not been timed with the current set of 151 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| Formal checks | 32 of 32 tasks pass (10 unbounded proofs, 11 bounded at depth 4 to 16, 11 covers) | all pass | `make formal` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 18.5 minutes on the 8 cores beside two layouts using 4 threads each (lint 8 s, elab 8 s, test 640 s, mutants 327 s, formal 109 s, coverage 18 s); 163 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 163 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 245,037 cells, 28,055 flops, 5.89 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 146,584 cells (24,193 and 122,391), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (26,330 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
