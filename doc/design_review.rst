@@ -75,7 +75,8 @@ under ``dv/formal`` and its task in the ``.sby`` file.
        for the whole column walk, about 16 to 18 % of flops enabled.
      - medium
      - The EoC datapath has its own branch, woken only by writes, reads and
-       prefetch fills. The builder wakes from the committed pointers.
+       the entries it holds for the builder. The builder wakes from the
+       committed pointers.
      - ``top_power_low_occ`` and ``top_power_low_occ_four_lanes``
        (clock-enabled flops at 1e-6 and 1 MHz triggers)
    * - 6
@@ -115,7 +116,9 @@ under ``dv/formal`` and its task in the ``.sby`` file.
      - The SRAM clock-to-output is about 5.3 ns. With two prefetch rows a
        segment that starts on a half row loses a cycle.
      - medium
-     - The macro output is registered and the prefetch holds three rows.
+     - The macro output is registered. The three-row prefetch that first
+       followed it is now the 12-entry ring, which takes a half row without
+       realignment.
      - ``unit_eoc_buffer`` (odd-length segments at one row per cycle, also
        with concurrent writes) and ``make unit-timing`` (the EoC buffer timed
        with the SRAM's slow-corner Liberty)

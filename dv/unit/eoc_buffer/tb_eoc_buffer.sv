@@ -582,7 +582,7 @@ module tb_eoc_buffer;
     lost = 0;
     entries = 0;
     waited = 0;
-    // skip the first cycles, while the full prefetch empties
+    // skip the first cycles, while the full store empties
     run(4);
     while (u_dut.sram_count_r > 16) begin
       step();
