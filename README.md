@@ -159,14 +159,17 @@ used to hold six entries per group behind a five-way mux for every pop
 count. The earlier 535,256 cells came from one flat ABC mapping of the whole
 block, which duplicates far more logic than a mapping per unit.
 
-The layouts of `make pnr`, each signed off with `syn/pnr.sh --signoff`
-against the SDC in this repository (extracted parasitics, propagated
-clocks, slacks in ns):
+The layouts of `make pnr`, taken on earlier commits with the sign-off
+scripts of their time (extracted parasitics, propagated clocks, slacks in
+ns). The EoC buffer's row is its re-run at the 0.45 ns hold margin, on the
+RTL before its entry ring. The others were made at a 0.2 ns margin and
+signed off against the SDC before the budgets of the EoC buffer and the
+event builder moved for the entry ring:
 
 | unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time |
 |---|---|---|---|---|---|---|---|
 | trigger manager | 14,518 | 870 | +0.19 | +0.40 | +1.24 | +0.20 | 1 h 28 |
-| EoC buffer, three SRAM macros | 12,644 | 980 | +0.48 | +0.002 | +1.95 | +0.02 | 1 h 04 |
+| EoC buffer, three SRAM macros | 14,565 | 980 | +0.12 | +0.64 | +1.93 | +0.30 | 1 h 03 |
 | ToT packer | 8,922 | 710 | +0.99 | +0.37 | +1.29 | +0.19 | 52 min |
 | hit-map encoder | 8,558 | 710 | +2.78 | +0.28 | +3.30 | +0.19 | 56 min |
 | column sequencer | 3,542 | 340 | +2.35 | +0.42 | +4.87 | +0.15 | 30 min |
@@ -178,8 +181,9 @@ clocks, slacks in ns):
 | power controller | 151 | 130 | +0.83 | +0.45 | +0.94 | +0.48 | 3 min |
 | skid buffer | 42 | 130 | +1.01 | +0.50 | +1.79 | +0.19 | 7 min |
 
-Every unit in the table is routed with no unrouted net, no open net in the
-extracted parasitics and no router DRC violation. The EoC buffer's macros
+Every unit in the table is routed with no unrouted net and no router DRC
+violation, and all but the EoC buffer's re-run were also checked for open
+nets in the extracted parasitics. The EoC buffer's macros
 sit in a 40 um halo and join VDD!, VDDARRAY! and VSS! from Metal4 by Metal5
 stripes. The trigger manager is laid out at 0.30 core utilization and 0.42
 placement density, which removed its earlier router congestion.
@@ -233,7 +237,20 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. LAYOUT_PLACEHOLDER
+- Layout. `make pnr` does not pass. The stream assembler (40,237 cells in
+  the flow) was laid out again on a sparser core (core utilization 0.30,
+  placement density 0.42, core side 1,320 um, 4 threads). SA_LAYOUT_TEXT
+  The event builder at two column groups (`event_builder_reduced`,
+  `NUM_GROUPS` 2) is 12,642 cells in the flow without its entry queues,
+  down from 42,356. Its first run stopped in clock tree synthesis, because
+  the hold repair at the 0.45 ns margin reached its buffer cap after 3,032
+  buffers. With 0.2 ns it took 398 hold buffers and showed +0.10 ns of setup
+  slack after clock tree synthesis and +0.02 ns after global routing, with
+  +0.20 ns of hold. Its first router pass ended with 13,020 violations, and
+  it had not finished when these figures were written. The EoC buffer with
+  its entry ring and the column sequencer with its timeout change have not
+  been laid out. Units of 3,500 to 15,000 cells routed in 30 minutes to
+  1.5 hours.
 - The event builder and the eight EoC buffers are 146,584 cells in
   `make synth`, above the 140,000 aimed at for this change. The builder fell
   from 123,006 to 24,193 cells, but each EoC buffer grew by about 6,600
@@ -245,7 +262,8 @@ or a weakness found, with its reason. No test is in
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 5.5 ns and keeps +0.25 ns in `make unit-timing`.
   The old 2.5 ns path on the same pair lost its whole 0.55 ns of unit-timing
-  slack in layout. BUILDER_PATH_PLACEHOLDER
+  slack in layout, and the builder's layout at two groups kept only
+  +0.02 ns of setup slack after global routing.
 - The flow repairs hold only up to global routing, and detailed routing
   took about 0.15 ns of the margin away, so `HOLD_SLACK_MARGIN` is now
   0.45 ns. The EoC buffer's layout on the RTL before its entry ring, re-run
