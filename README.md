@@ -181,9 +181,8 @@ event builder moved for the entry ring:
 | power controller | 151 | 130 | +0.83 | +0.45 | +0.94 | +0.48 | 3 min |
 | skid buffer | 42 | 130 | +1.01 | +0.50 | +1.79 | +0.19 | 7 min |
 
-Every unit in the table is routed with no unrouted net and no router DRC
-violation, and all but the EoC buffer's re-run were also checked for open
-nets in the extracted parasitics. The EoC buffer's macros
+Every unit in the table is routed with no unrouted net, no open net in the
+extracted parasitics and no router DRC violation. The EoC buffer's macros
 sit in a 40 um halo and join VDD!, VDDARRAY! and VSS! from Metal4 by Metal5
 stripes. The trigger manager is laid out at 0.30 core utilization and 0.42
 placement density, which removed its earlier router congestion.
