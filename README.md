@@ -131,7 +131,7 @@ testbenches.
 | Connections through logic on both sides of a unit boundary | 41, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 5.49 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.1 mW at 1e-3 (36.4, 8.56, 2.74), 100 % of 867,263 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 12 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the layouts of the stream assembler and of the event builder at two groups did not finish detailed routing (see known issues) | every unit passes | `make pnr` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 13 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the event builder at two groups did not finish detailed routing, and the EoC buffer with its entry ring and the changed column sequencer have not been laid out (see known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas), run
 before the column sequencer's timeout change, are:
@@ -168,6 +168,7 @@ event builder moved for the entry ring:
 
 | unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time |
 |---|---|---|---|---|---|---|---|
+| stream assembler | 32,153 | 1,320 | +2.52 | +0.46 | +4.61 | +0.18 | 3 h 17 |
 | trigger manager | 14,518 | 870 | +0.19 | +0.40 | +1.24 | +0.20 | 1 h 28 |
 | EoC buffer, three SRAM macros | 14,565 | 980 | +0.12 | +0.64 | +1.93 | +0.30 | 1 h 03 |
 | ToT packer | 8,922 | 710 | +0.99 | +0.37 | +1.29 | +0.19 | 52 min |
@@ -184,8 +185,10 @@ event builder moved for the entry ring:
 Every unit in the table is routed with no unrouted net, no open net in the
 extracted parasitics and no router DRC violation. The EoC buffer's macros
 sit in a 40 um halo and join VDD!, VDDARRAY! and VSS! from Metal4 by Metal5
-stripes. The trigger manager is laid out at 0.30 core utilization and 0.42
-placement density, which removed its earlier router congestion.
+stripes. The trigger manager and the stream assembler are laid out at 0.30 core
+utilization and 0.42 placement density, which removed their earlier router
+congestion. The stream assembler's cell count is the routed layout's, with
+its fill and tap cells left out.
 
 Timing composes as follows. Each unit is timed alone against one SDC, in
 which a port's budget is the time the unit's own logic may use on it. For
@@ -238,7 +241,9 @@ or a weakness found, with its reason. No test is in
 
 - Layout. `make pnr` does not pass. The stream assembler (40,237 cells in
   the flow) was laid out again on a sparser core (core utilization 0.30,
-  placement density 0.42, core side 1,320 um, 4 threads). SA_LAYOUT_TEXT
+  placement density 0.42, core side 1,320 um, 4 threads) and now passes
+  (table above), after 3 hours 17 minutes and nine router passes, which
+  ended with 31,627, 16,423, 14,901, 1,235, 45, 3, 2, 2 and 0 violations.
   The event builder at two column groups (`event_builder_reduced`,
   `NUM_GROUPS` 2) is 12,642 cells in the flow without its entry queues,
   down from 42,356. Its first run stopped in clock tree synthesis, because
