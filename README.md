@@ -187,8 +187,8 @@ extracted parasitics and no router DRC violation. The EoC buffer's macros
 sit in a 40 um halo and join VDD!, VDDARRAY! and VSS! from Metal4 by Metal5
 stripes. The trigger manager and the stream assembler are laid out at 0.30 core
 utilization and 0.42 placement density, which removed their earlier router
-congestion. The stream assembler's cell count is the routed layout's, with
-its fill and tap cells left out.
+congestion. The cells are those of the routed layout with signal pins, so
+fill and tap cells are not counted.
 
 Timing composes as follows. Each unit is timed alone against one SDC, in
 which a port's budget is the time the unit's own logic may use on it. For
@@ -239,8 +239,8 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass. The stream assembler (40,237 cells in
-  the flow) was laid out again on a sparser core (core utilization 0.30,
+- Layout. `make pnr` does not pass. The stream assembler (40,237 cells at
+  synthesis in the flow) was laid out again on a sparser core (core utilization 0.30,
   placement density 0.42, core side 1,320 um, 4 threads) and now passes
   (table above), after 3 hours 17 minutes and nine router passes, which
   ended with 31,627, 16,423, 14,901, 1,235, 45, 3, 2, 2 and 0 violations.
