@@ -250,8 +250,9 @@ or a weakness found, with its reason. No test is in
   the hold repair at the 0.45 ns margin reached its buffer cap after 3,032
   buffers. With 0.2 ns it took 398 hold buffers and showed +0.10 ns of setup
   slack after clock tree synthesis and +0.02 ns after global routing, with
-  +0.20 ns of hold. Its first router pass ended with 13,020 violations, and
-  it had not finished when these figures were written. The EoC buffer with
+  +0.20 ns of hold. Its first three router passes ended with 13,020, 7,613
+  and 6,642 violations, and it had not finished when these figures were
+  written. This was the second attempt at the builder's layout on this RTL. The EoC buffer with
   its entry ring and the column sequencer with its timeout change have not
   been laid out. Units of 3,500 to 15,000 cells routed in 30 minutes to
   1.5 hours.
