@@ -136,11 +136,11 @@ module sby_event_select
         end
         entry_seg_last[g][j] = i_ent[g][j].seg_end;
         if (j + 1 < EOC_VIEW) begin
-          // A region followed by the flag-only entry of its segment is the
-          // last region of the segment, so its ccol ends there.
+          // A region followed by the flag-only end of a segment is the last
+          // region of that segment, because a segment that ended earlier
+          // would have set seg_end on the region itself.
           entry_seg_last[g][j] = entry_seg_last[g][j] |
-              (i_ent_valid[g][j+1] && i_ent[g][j+1].flag_only && i_ent[g][j+1].seg_end &&
-               (i_ent[g][j+1].itag == i_ent[g][j].itag));
+              (i_ent_valid[g][j+1] && i_ent[g][j+1].flag_only && i_ent[g][j+1].seg_end);
         end
       end
     end

@@ -1,20 +1,23 @@
 set clk_period 12.5
 set io_max_delay 3.0
-set input_min_delay 0.5
-set output_min_delay -0.2
+set output_min_hold 0.3
+set input_min_delay 0.2
+set skew_allowance 0.1
 set wire_margin 1.0
 
 create_clock -name i_clk -period $clk_period [get_ports i_clk]
 
 # PORT DELAYS
 # The column buses and the serializers are on the same die and clock, so about a
-# quarter of the period is left to each side. The output minimum is negative
-# to hold the data 0.2 ns after the edge at the receiving flop.
+# quarter of the period is left to each side. Every output holds its data for
+# 0.3 ns after the edge at its unit's clock port, and every input may change
+# 0.2 ns after that edge, which leaves 0.1 ns for the skew between two unit
+# clock ports.
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock i_clk -max $io_max_delay $data_inputs
 set_input_delay -clock i_clk -min $input_min_delay $data_inputs
 set_output_delay -clock i_clk -max $io_max_delay [all_outputs]
-set_output_delay -clock i_clk -min $output_min_delay [all_outputs]
+set_output_delay -clock i_clk -min [expr {-$output_min_hold}] [all_outputs]
 
 # CONNECTION BUDGETS
 # A connection in sby_top that passes through logic in both units gets a budget
@@ -26,7 +29,7 @@ set_output_delay -clock i_clk -min $output_min_delay [all_outputs]
 # gets 3.0 ns at least, because after clock tree synthesis a unit's own clock
 # latency, near 1 ns, counts against its outputs and for its inputs. The voted
 # outputs of the triplicated registers keep 2.0 ns, since their voter takes about
-# 1 ns before placement. Only the maximum delay moves, the minimum stays as above.
+# 1 ns before placement. The minimum delays are set per port further down.
 #
 # The event builder's select reads the EoC views without a register and returns
 # its pop in the same cycle. The builder's o_pop gets 9.5 ns, so the compare of
@@ -160,6 +163,36 @@ dict for {name budget} $unit_budgets {
     set_input_delay -clock i_clk -max $delay $ports
   } else {
     set_output_delay -clock i_clk -max $delay $ports
+  }
+}
+
+# MINIMUM DELAY PAIRS
+# On every connection the driver's hold time must cover the receiver's input
+# minimum plus the skew allowance. The EoC view leaves the entry ring's flops
+# through the 12:1 view mux, so it holds 0.6 ns and the event builder's view
+# inputs, about 400 bits per group, need no hold buffers below 0.5 ns.
+set port_min_delays {
+  sby_eoc_buffer {
+    o_ent_valid 0.6
+    o_ent 0.6
+    o_empty 0.6
+  }
+  sby_event_builder {
+    i_ent_valid 0.5
+    i_ent 0.5
+    i_eoc_empty 0.5
+  }
+}
+set unit_min_delays [expr {[dict exists $port_min_delays $design] ? [dict get $port_min_delays $design] : {}}]
+dict for {name value} $unit_min_delays {
+  set ports [bus_ports $name]
+  if {[llength $ports] == 0} {
+    error "constraint.sdc: $design has no port $name"
+  }
+  if {[get_property [lindex $ports 0] direction] eq "input"} {
+    set_input_delay -clock i_clk -min $value $ports
+  } else {
+    set_output_delay -clock i_clk -min [expr {-$value}] $ports
   }
 }
 

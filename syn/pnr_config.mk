@@ -24,10 +24,11 @@ endif
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
-# The trigger manager's read multiplexers and the stream assembler's merge
-# shifters routed with thousands of violations at the common density, so
-# their cells are spread over a sparser core.
-ifneq ($(filter trigger_mgr stream_assembler,$(SBY_UNIT)),)
+# The trigger manager's read multiplexers, the stream assembler's merge
+# shifters and the event builder's view selects routed with thousands of
+# violations at the common density, so their cells are spread over a sparser
+# core.
+ifneq ($(filter trigger_mgr stream_assembler event_builder event_builder_reduced,$(SBY_UNIT)),)
 export PLACE_DENSITY = 0.42
 endif
 
