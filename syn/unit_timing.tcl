@@ -15,6 +15,8 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -digits
 # A bus is logic when a cell other than a buffer, tie cell, flop, latch or SRAM
 # macro lies between one of its bits and the unit's registers. The cones stop
 # at the registers, and the unit itself shows up in them with an empty name.
+# Each line also gives the port's budget and its minimum delay, the hold time
+# of an output or the earliest change of an input, as the SDC sets them.
 set buses {}
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   regsub {\[[0-9]+\]$} [get_full_name $port] "" name
@@ -42,6 +44,10 @@ dict for {name ports} $buses {
   if {[dict exists $unit_budgets $name]} {
     set budget [dict get $unit_budgets $name]
   }
-  puts $out "$::env(UNIT) $direction $name $class $budget"
+  set minimum [expr {$direction eq "input" ? $input_min_delay : $output_min_hold}]
+  if {[dict exists $unit_min_delays $name]} {
+    set minimum [dict get $unit_min_delays $name]
+  }
+  puts $out "$::env(UNIT) $direction $name $class $budget $minimum"
 }
 close $out
