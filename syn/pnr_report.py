@@ -7,6 +7,9 @@ from pathlib import Path
 CORNERS = ("slow", "fast")
 SLACKS = [(f"{check}_{corner}", f"finish__timing__{check}__ws__corner:{corner}")
           for corner in CORNERS for check in ("setup", "hold")]
+# The power controller has clock gates and no flops, so its latency report is
+# empty. Every other unit must show a latency.
+FLOPLESS = {"power_ctrl"}
 COLUMNS = ["unit", "cells", "macros", "core_um", "DRC", *(key for key, _ in SLACKS),
            "latency_slow", "latency_fast", "run_time", "RTL", "verdict"]
 
@@ -18,14 +21,18 @@ def read(path):
         return None
 
 
-def latency(path, problems):
+def latency(path, problems, required):
     """Least and most latency of the rising clock edge over the flops and macros, from report_clock_latency."""
     text = read(path)
     if text is None:
         problems.append(f"no {path.name}")
         return "-"
-    found = re.search(r"^rise -> rise$.*?^\s*(\S+)\s+(\S+) latency$", text, re.M | re.S)
-    return f"{float(found.group(1)):.2f}-{float(found.group(2)):.2f}" if found else "-"
+    found = re.search(r"^rise -> rise$.*?^\s*(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+) latency$", text, re.M | re.S)
+    if found:
+        return f"{float(found.group(1)):.2f}-{float(found.group(2)):.2f}"
+    if required:
+        problems.append(f"no rising-edge latency parsed from {path.name}")
+    return "-"
 
 
 def unit_row(root, unit, sdc_key):
@@ -74,7 +81,7 @@ def unit_row(root, unit, sdc_key):
         if final.get(f"finish__power__grid__{supply}__joined") != 1:
             problems.append(f"{supply} grid not joined or not checked")
     for corner in CORNERS:
-        row[f"latency_{corner}"] = latency(reports / f"6_clock_latency_{corner}.rpt", problems)
+        row[f"latency_{corner}"] = latency(reports / f"6_clock_latency_{corner}.rpt", problems, unit not in FLOPLESS)
     row["verdict"] = "FAIL" if problems else "pass"
     return row, problems
 
