@@ -39,9 +39,52 @@ budgets, and the pair must leave the wire margin:
    * - further allowance for the OR gate of a shared branch in ``sby_top``
      - 0.5 ns
 
-The minimum delays are not budgeted. Every input keeps a minimum delay of
-0.5 ns and every output -0.2 ns, which holds the data 0.2 ns after the edge at
-the receiving flop.
+Minimum delays
+--------------
+
+Every output holds its data for a set time after the edge at its unit's clock
+port, written in the SDC as a negative minimum output delay, and every input
+assumes its data changes no earlier than its minimum input delay. The
+receiving unit's clock port may be late on the driver's by the skew
+allowance, so on every connection between two units the driver's hold time
+must be at least the receiver's input minimum plus the skew allowance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 16 16
+
+   * - connection
+     - driver hold
+     - receiver minimum
+     - skew allowance
+   * - default
+     - 0.3 ns
+     - 0.2 ns
+     - 0.1 ns
+   * - EoC view to event builder (``o_ent_valid``, ``o_ent``, ``o_empty`` to
+       ``i_ent_valid``, ``i_ent``, ``i_eoc_empty``)
+     - 0.6 ns
+     - 0.5 ns
+     - 0.1 ns
+
+The EoC view leaves the entry ring's flops through the 12:1 view mux, so it
+can hold its data longer than an output driven straight from a flop. With the
+view holding 0.6 ns, the event builder's view inputs (about 400 bits per
+group) can assume 0.5 ns and need no hold buffers.
+
+``syn/unit_timing.tcl`` writes each port's minimum next to its budget, and
+``syn/port_budgets.py`` checks the rule on every connection between two units
+in ``rtl/sby_top.sv``, with or without logic on either side. A clock request
+that passes the OR of a shared branch is checked from the unit that drives
+it. ``make unit-timing`` fails when a connection breaks the rule. For the
+current RTL it checks 88 connections, 85 of them at the default pair and the
+three view connections at 0.6 and 0.5 ns, and every one holds.
+
+The ports of ``sby_top`` lie outside that check. The block's own inputs
+(column buses, command port, serializer ready) assume the 0.2 ns minimum, so
+the blocks that drive them must hold their data at least 0.3 ns (0.2 ns plus
+the skew allowance) after the edge at our clock port. Our outputs hold their
+data 0.3 ns after that edge.
 
 Connections through logic on both sides
 ----------------------------------------
@@ -229,7 +272,7 @@ slow-corner Liberty.
      - slack (ns)
      - limiting path
    * - ``sby_event_builder``
-     - +0.25
+     - -0.75
      - ``i_ent`` (an ITAGL bit) to ``o_pop``
    * - ``sby_eoc_buffer``
      - +0.39
@@ -271,9 +314,13 @@ slow-corner Liberty.
      - +5.70
      - ``i_ready`` to ``o_ready``
 
-Every one of the 14 units meets 12.5 ns with the budgets, and every
-connection in the list above leaves the margin. The smallest slacks sit on
-ports with tight budgets rather than on paths inside a unit.
+13 of the 14 units meet 12.5 ns with the budgets, and every connection in
+the list above leaves the margin. The event builder misses by 0.75 ns on its
+path from the view to the pop. In ``make unit-timing`` it showed +0.25 ns on
+the same path before the segment compare of the select's last-region flag
+was dropped. Both netlists are 23 cells deep there, and ABC's mapping of the
+smaller logic is 1.0 ns slower. The smallest slacks sit on ports with tight
+budgets rather than on paths inside a unit.
 
 Clock skew between units
 ------------------------
@@ -303,14 +350,11 @@ for the skew between two unit clock ports:
      - none
 
 The rest of each margin is for the wire between the two units. The skew
-figure is set by hold rather than by setup. The minimum delays are not
-budgeted, and the output minimum of -0.2 ns promises data 0.2 ns after the
-edge while the input minimum assumes 0.5 ns. A connection therefore needs the
-hold slacks of its two ports to add up to 0.3 ns plus the skew by which the
-receiver's clock port is late. With both ports at 0.2 ns of hold slack, the
-margin the layout flow aims to keep after routing, 0.1 ns is left for the
-skew. ``make pnr`` fails only on negative hold slack, so a port below 0.2 ns
-takes its shortfall out of the skew.
+figure is set by hold rather than by setup. Every driver holds its data
+0.1 ns longer than its receiver assumes (`Minimum delays`_), so the
+receiver's clock port may be up to 0.1 ns late on the driver's. A connection
+then keeps its hold when both units show no negative hold slack in their own
+layouts, which is what ``make pnr`` checks.
 
 A clock request is captured at the power controller's clock port, which sits
 ahead of the clock gate that feeds the requesting unit. The request launches

@@ -79,7 +79,7 @@ so that one failing stage does not stop the others, and ends with one line
 | `make synth` | whole-block synthesis in the OpenROAD flow for IHP SG13G2, one unit at a time, with cells per unit, the triplication count, and slow-corner timing before and after buffering (outside CI) |
 | `make netlist-sim` | the netlist of the last `make synth` started from X in Icarus, then top-level tests (the upset test among them) on the netlist under Verilator, every net traced (outside CI) |
 | `make power` | OpenSTA power of the synthesized netlist from netlist-simulation VCDs at 1e-6 and 1e-3; fails below 90 % of cell pins annotated from the VCD (outside CI) |
-| `make unit-timing` | each unit synthesized alone and timed at the slow corner against the port budgets of `syn/constraint.sdc`, with each port sorted into registered or through logic (`syn/unit_timing.tcl`), then the check that every connection through logic on both sides fits its pair of budgets (`syn/port_budgets.py`) (outside CI) |
+| `make unit-timing` | each unit synthesized alone and timed at the slow corner against the port budgets of `syn/constraint.sdc`, with each port sorted into registered or through logic and given its minimum delay (`syn/unit_timing.tcl`), then the checks that every connection through logic on both sides fits its pair of budgets and that on every connection between units the driver's hold time covers the receiver's input minimum plus the skew allowance (`syn/port_budgets.py`) (outside CI) |
 | `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`). `syn/pnr_report.py` reads the flow's own metrics and final report: router DRC count, worst setup and hold slack at the slow and fast corners (extracted parasitics, propagated clocks), supply grids joined, and clock latency to flops and SRAM macros. It fails on a DRC violation, a negative slack, an open supply grid or a layout timed against another SDC. `syn/pnr.sh --signoff [--sdc FILE]` re-runs the flow's final report on finished layouts (outside CI) |
 | `make flop-counts` | regenerates `dv/tb/sby_flop_counts.svh`, the flops per clock branch; `make test` fails if it is stale |
 
@@ -127,8 +127,9 @@ testbenches.
 | Event builder and the eight EoC buffers (without SRAM) | 146,584 cells (24,193 and 122,391), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (26,330 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | all 14 units met, from +0.25 ns (event builder, view to pop) to +5.70 ns (block splitter); EoC buffer +0.39 (pop to the ring's head) with the SRAM's slow Liberty, register file +0.70 | at least 0 | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | not met: 13 of 14 units met, from +0.39 ns (EoC buffer, pop to the ring's head, with the SRAM's slow Liberty) to +5.70 ns (block splitter), register file +0.70. The event builder shows -0.75 ns from the view to the pop, against +0.25 ns before the segment compare of its select's last-region flag was dropped | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 41, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
+| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 88 connections, 85 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 5.49 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.1 mW at 1e-3 (36.4, 8.56, 2.74), 100 % of 867,263 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 13 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the event builder at two groups did not finish detailed routing, and the EoC buffer with its entry ring and the changed column sequencer have not been laid out (see known issues) | every unit passes | `make pnr` |
