@@ -82,7 +82,16 @@ module tb_eoc_buffer;
   end
 
   // RANDOM NUMBERS
+  int unsigned seed;  // from +SEED
   int unsigned rng_state = 32'h1;
+
+  // +SEED=1 leaves the base unchanged. A zero state is replaced, since xorshift
+  // never leaves it.
+  function automatic int unsigned stream_seed(input int unsigned base);
+    int unsigned state;
+    state = base ^ ((seed - 32'd1) * 32'h9E37_79B9);
+    return (state == '0) ? 32'h1 : state;
+  endfunction
 
   function automatic int unsigned rand32();
     rng_state ^= rng_state << 13;
@@ -771,18 +780,18 @@ module tb_eoc_buffer;
     $display("reset: 3 resets in traffic, first write after each taken");
   endtask
 
-  task automatic test_random(input int unsigned seed);
+  task automatic test_random(input int unsigned base_seed);
     longint drops_before;
-    rng_state = seed;
+    rng_state = stream_seed(base_seed);
     drops_before = drops;
-    gate_off = seed[0];
+    gate_off = base_seed[0];
     pop_mode = POP_RANDOM;
     random_traffic(6000);
     drain();
     gate_off = 1'b0;
     $display(
         "random seed %0d (gating %s, end gap %s): %0d cycles, %0d entries popped so far, %0d dropped",
-        seed, seed[0] ? "off" : "on", end_gap ? "on" : "off", cycles, popped_total,
+        base_seed, base_seed[0] ? "off" : "on", end_gap ? "on" : "off", cycles, popped_total,
         drops - drops_before);
   endtask
 
@@ -1078,6 +1087,10 @@ module tb_eoc_buffer;
   int unsigned seeds[] = '{32'd1, 32'd7, 32'd42, 32'd1234, 32'd99991};
 
   initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    $display("seed %0d", seed);
+    rng_state = stream_seed(32'h1);
+
     watchdog = 0;
     gate_off = 1'b0;
     reset_seen = 1'b0;

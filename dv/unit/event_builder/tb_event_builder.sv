@@ -3,7 +3,7 @@
 module tb_event_builder;
   import sby_pkg::*;
 
-  localparam int unsigned SEED = 32'd20240611;
+  localparam int unsigned DEFAULT_SEED = 32'd20240611;
   localparam longint MAX_CYCLES = 400000;
   localparam int STALL_LIMIT = 5000;
   localparam int NUM_SETS = 8;
@@ -122,6 +122,7 @@ module tb_event_builder;
   int write_pos[NUM_GROUPS];
 
   // KNOBS
+  int unsigned seed;  // from +SEED
   longint cycle_count;
   int trig_permille;
   int trig_budget;
@@ -750,7 +751,6 @@ module tb_event_builder;
     longint follow_before;
     int clears_done;
 
-    void'($urandom(SEED));
     set_eps = '{4, 3, 1, 16, 5, 2, 16, 7};
     set_limit = '{0, 24, 0, 10, 0, 40, 0, 6};
 
@@ -793,6 +793,13 @@ module tb_event_builder;
     foreach (tag_table[i]) tag_table[i] = '0;
     hist_cycle.push_back(0);
     hist_set.push_back(0);
+
+    // Stimulus seed. Every draw is made from this process. Verilator takes a
+    // seed of 0 as a request for a time-based seed, so 0 is refused.
+    if (!$value$plusargs("SEED=%d", seed)) seed = DEFAULT_SEED;
+    if (seed == 0) fail("+SEED=0 is not a reproducible seed");
+    $display("seed %0d", seed);
+    void'($urandom(seed));
 
     // Reset with random register contents
     rst_n = 1'b0;

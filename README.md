@@ -115,7 +115,7 @@ testbenches.
 | Lane-count change 4 to 1 and 1 to 4 with 64 in flight | `IN_FLIGHT` reads 64 on both sides of the LANES write, a trigger between them refused, every hit reassembled after 30 % serializer stalls | 64 in flight | `make test` (`top_lane_change_64`) |
 | Units busy at a clear with 40 in flight | 15 of 15 units busy in at least one of 21 clears; every event in flight left as a prefix with the marker or as tag and marker, in order | every unit | `make test` (`top_clear_busy_units`) |
 | Overflow of a 576-region segment behind a held builder | 396 regions kept, EOC_OVERFLOW +180, as predicted from the specified capacity | as specified | `make test` (`top_eoc_overflow_held`) |
-| Event builder, regions per cycle, mixed segments, views refilled at once | 3.91 (2.96 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
+| Event builder, regions per cycle, mixed segments, views refilled at once | 3.93 to 3.94 over seeds 1 to 3 (3.04 to 3.08 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
 | Line and branch coverage of the RTL (Verilator's points) | 99.9 % (333 of 333 lines, 413 of 414 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
@@ -443,9 +443,10 @@ or a weakness found, with its reason. No test is in
   on the coverage model.
 - In simulation there is no upset input, so the assertion twins of the TMR
   register's upset properties check the count against the disagree flags.
-- The unit testbenches of the event builder and the EoC buffer take their
-  stimulus seed from a constant, so `+SEED` has no effect and their three
-  runs differ only in Verilator's random reset values.
+- The EoC buffer's unit testbench takes region contents, allocation
+  distances and its random-traffic phases from `+SEED`, but the segment
+  lengths of its directed phases are fixed. Its throughput and drain figures
+  were the same for seeds 1 to 3.
 - The abort rule for the younger of two outstanding probes (the first cycle
   past the bound in which no column of the older probe is aborted) is stated
   in `doc/interface.rst` from the RTL's rule of one abort ITAGL per cycle,
