@@ -288,6 +288,20 @@ request faster than the nominal two cycles. Regions that reach a full group
 are dropped as described under "End-of-column overflow" in the section on
 events, streams and truncation.
 
+A region whose beat is accepted in cycle t counts in the free count from
+cycle t + 2, whatever the state of the buffer, so a read compared in cycle
+t + 2 sees it and one compared in cycle t + 1 does not. A region dropped for
+overflow never counts. The end of a segment closes its open row, so that a
+single region in it counts two, and adds a flag-only row if the segment is
+truncated in the group (a timeout, a dropped answer or beat, or an overflow)
+and its last row is full or it has no region. The end counts with the last
+region, from cycle t + 2, when that region's beat in cycle t ends the
+segment's last read and every column of the segment has answered or been
+aborted in an earlier cycle. Otherwise it counts from cycle t + 3, with t the
+latest cycle in which the segment got a status answer, an abort or the last
+beat of a read, or from the cycle after the end of the group's previous
+segment counts, if that is later.
+
 Lanes
 -----
 

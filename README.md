@@ -385,10 +385,10 @@ or a weakness found, with its reason. No test is in
   EOC_WATERMARK write. `top_timeout_write_exact`,
   `top_watermark_write_exact`, `top_watermark_raise` and
   `top_service_period_raise` check the exact cycles and outcomes that the
-  specification now gives for raises and lowerings. The specification does
-  not say in which cycle a region on a column bus starts to count in the
-  free count, so `top_watermark_raise` writes EOC_WATERMARK only after the
-  group's segment has been stored.
+  specification now gives for raises and lowerings. `top_watermark_raise`
+  writes EOC_WATERMARK only after the group's segment has been stored, so no
+  test checks the cycle in which a region from a column bus starts to count
+  in the free count.
 - The meeting tests were mended after a read-through with planted faults on
   copies: clear_meets now fails when no gap puts the clear in the strobe's
   cycle, col_error_idle requires the group's branch to be gated before each
