@@ -32,13 +32,20 @@ set_output_delay -clock i_clk -min [expr {-$output_min_hold}] [all_outputs]
 # 1 ns before placement. The minimum delays are set per port further down.
 #
 # The event builder's select reads the EoC views without a register and returns
-# its pop in the same cycle. The builder's o_pop gets 9.5 ns, so the compare of
-# the view ITAGLs with the head, the select and the pop count have 8.5 + 9.5 -
-# 12.5 = 5.5 ns from the view, while the EoC buffer keeps 3.0 ns for its view
-# mux and 2.0 ns for the pointer and count update behind its pop input. The
-# entries (i_ent) get the budget of their valid bits, because their ITAGLs and
-# segment flags reach the pop. The empty flags keep 8.5 ns, which gives them the
-# same 5.5 ns to the pop.
+# its pop in the same cycle. The builder's o_pop gets 10.1 ns, so the compare of
+# the view ITAGLs with the head, the select and the pop count have 7.9 + 10.1 -
+# 12.5 = 5.5 ns from the view, while the EoC buffer has 3.6 ns for its view mux
+# and 1.4 ns for the pointer and count update behind its pop input. The
+# ordering fields of the entries (i_ent) get the budget of their valid bits,
+# because their ITAGLs and segment flags reach the pop. The empty flags keep the
+# same budget, which gives them the same 5.5 ns to the pop.
+#
+# In the EoC buffer's layout the clock reaches the ring's flops about 1.06 ns
+# after the unit's clock port at the slow corner (the SRAM macro sets a core
+# side near 1,100 um). That latency counts against the view and for the pop
+# input, so 0.6 ns of the loop moved from the pop input to the view. With the
+# earlier 3.0 and 2.0 ns the view missed by 0.40 ns after clock tree synthesis,
+# while the pop input had about 1.0 ns to spare.
 set glue_allowance 0.5
 set port_budgets {
   sby_cmd_decoder {
@@ -46,12 +53,12 @@ set port_budgets {
     o_locked 3.0
   }
   sby_event_builder {
-    i_ent_valid 8.5
-    i_ent 8.5
-    i_eoc_empty 8.5
+    i_ent_valid 7.9
+    i_ent 7.9
+    i_eoc_empty 7.9
     i_tag_rd_tag 5.0
     i_ready 9.0
-    o_pop 9.5
+    o_pop 10.1
     o_retire_cnt 5.5
     o_hit_limit_trunc 7.0
     o_valid 4.0
@@ -81,10 +88,10 @@ set port_budgets {
     o_clk_req 10.5
   }
   sby_eoc_buffer {
-    i_pop 2.0
-    o_ent_valid 3.0
-    o_ent 3.0
-    o_empty 3.0
+    i_pop 1.4
+    o_ent_valid 3.6
+    o_ent 3.6
+    o_empty 3.6
     o_clk_req 10.5
   }
   sby_skid_buffer {
@@ -136,10 +143,8 @@ set port_budgets {
 }
 
 # The EoC buffer shows its view through a 12:1 mux from the entry ring, whose
-# selects come from the one-hot head flops, so o_ent joins o_ent_valid at the
-# 3.0 ns floor of a driver through logic. Its pop input only moves the ring's
-# head and count, so i_pop drops from 5.0 to 2.0 ns and the event builder gets
-# the other 9.5 ns for the select and the pop count.
+# selects come from the one-hot head flops, so o_ent shares the budget of
+# o_ent_valid. Its pop input only moves the ring's head and count.
 proc bus_ports {name} {
   set ports {}
   foreach port [get_ports -quiet ${name}*] {
@@ -163,6 +168,47 @@ dict for {name budget} $unit_budgets {
     set_input_delay -clock i_clk -max $delay $ports
   } else {
     set_output_delay -clock i_clk -max $delay $ports
+  }
+}
+
+# ENTRY PAYLOAD
+# Only the ordering fields of an entry (ITAGL, flag-only and segment end) reach
+# the builder's pop within the cycle. The payload fields (gcol, qrow, hit map
+# and ToT) go from the EoC view mux to the builder's beat registers, so they
+# get a pair of their own, and the view mux of the payload no longer has to
+# fit the ordering fields' 3.6 ns. The offsets follow sby_entry_t, 100 bits
+# with seg_end at bit 0, the payload at bits 1 to 91, flag_only at 92 and the
+# ITAGL at 93 to 99.
+set entry_width 100
+set entry_payload_first 1
+set entry_payload_last 91
+set entry_payload_budgets {
+  sby_eoc_buffer {
+    o_ent 5.0
+  }
+  sby_event_builder {
+    i_ent 6.5
+  }
+}
+set unit_payload [expr {[dict exists $entry_payload_budgets $design] ? [dict get $entry_payload_budgets $design] : {}}]
+dict for {name budget} $unit_payload {
+  set ports [bus_ports $name]
+  if {[llength $ports] == 0 || [llength $ports] % $entry_width != 0} {
+    error "constraint.sdc: $design.$name is not a whole number of $entry_width-bit entries"
+  }
+  set payload {}
+  foreach port $ports {
+    regexp {\[([0-9]+)\]$} [get_full_name $port] -> index
+    set offset [expr {$index % $entry_width}]
+    if {$offset >= $entry_payload_first && $offset <= $entry_payload_last} {
+      lappend payload $port
+    }
+  }
+  set delay [expr {$clk_period - $budget}]
+  if {[get_property [lindex $ports 0] direction] eq "input"} {
+    set_input_delay -clock i_clk -max $delay $payload
+  } else {
+    set_output_delay -clock i_clk -max $delay $payload
   }
 }
 
