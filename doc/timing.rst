@@ -140,16 +140,20 @@ lists 41 connections, grouped below by budget.
      - 7.5
    * - ``event_builder.o_pop``
      - ``eoc_buffer.i_pop``
-     - 9.5
-     - 2.0
-   * - ``eoc_buffer.o_ent_valid``, ``o_ent``
+     - 10.1
+     - 1.4
+   * - ``eoc_buffer.o_ent_valid``, ``o_ent`` (ordering fields)
      - ``event_builder.i_ent_valid``, ``i_ent``
-     - 3.0
-     - 8.5
+     - 3.6
+     - 7.9
+   * - ``eoc_buffer.o_ent`` (payload fields)
+     - ``event_builder.i_ent``
+     - 5.0
+     - 6.5
    * - ``eoc_buffer.o_empty``
      - ``event_builder.i_eoc_empty``
-     - 3.0
-     - 8.5
+     - 3.6
+     - 7.9
    * - ``cmd_decoder.o_reg_addr``, ``o_locked``
      - ``regs.i_addr``, ``i_cmd_locked``
      - 3.0
@@ -226,11 +230,29 @@ Units with a path from an input straight to an output (the skid-buffer
 ready chain, the pop from the EoC buffers through the event builder, every
 clock request) are constrained on that path to the sum of the two budgets
 less the period, so a chain of such units still fits in one period. For the
-pop, the EoC buffer's view has 3.0 ns (the entry ring's view mux), the event
+pop, the EoC buffer's view has 3.6 ns (the entry ring's view mux), the event
 builder's path from ``i_ent_valid`` and ``i_ent`` to ``o_pop`` has
-8.5 + 9.5 - 12.5 = 5.5 ns for the head compare, the select and the pop count,
-and the buffer's pop input has 2.0 ns, because it only moves the ring's head
+7.9 + 10.1 - 12.5 = 5.5 ns for the head compare, the select and the pop count,
+and the buffer's pop input has 1.4 ns, because it only moves the ring's head
 and count. That leaves 2.0 ns for the two wires.
+
+The view and the pop input started at 3.0 and 2.0 ns. In the EoC buffer's
+first layout with its entry ring, the clock reached the ring's flops 1.06 ns
+after the unit's clock port at the slow corner, because the SRAM macro sets a
+core side near 1,100 um. That latency counts against the view and for the pop
+input, so the view missed by 0.40 ns after clock tree synthesis while the pop
+input had about 1.0 ns to spare, and 0.6 ns moved from the pop input to the
+view. ``make unit-timing`` has no clock latency, so it sees the pop input's
+1.4 ns without that credit.
+
+Only the ordering fields of an entry (ITAGL, flag-only and segment end) reach
+the pop. The payload fields (gcol, qrow, hit map and ToT) pass the same view
+mux and go to the builder's beat registers, so they get their own pair, 5.0 ns
+in the EoC buffer and 6.5 ns in the builder. The SDC picks the payload bits of
+``o_ent`` and ``i_ent`` by their offset in the 100-bit ``sby_entry_t``, so a
+change of that struct's field order must be carried into the SDC. The port
+budget check of ``make unit-timing`` counts each bus once, at the budget of
+its ordering fields.
 
 The retire count leaves the event builder from the output handshake, so its
 path from ``i_ready`` gets the sum of the two budgets less the period. With
