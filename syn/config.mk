@@ -26,9 +26,8 @@ export ADDITIONAL_FAST_LIBS = $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
 export ADDITIONAL_GDS = $(SRAM_DIR)/gds/$(SRAM).gds
 
 # CORNERS
-# The flow repairs hold for the last time on global-route parasitics, and
-# nothing repairs it after detailed routing. The EoC buffer's layouts lost 0.15
-# to 0.2 ns of hold slack between that repair and the extracted parasitics of
-# the final report, so the repair aims 0.25 ns above the 0.2 ns to be kept.
+# The hold repair aims 0.2 ns above each check. Every port's minimum delay is
+# already part of the check, so the margin only covers the parasitics that
+# change after the last repair on global-route estimates.
 export CORNERS = slow fast
-export HOLD_SLACK_MARGIN = 0.45
+export HOLD_SLACK_MARGIN = 0.2

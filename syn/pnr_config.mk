@@ -32,11 +32,16 @@ ifneq ($(filter trigger_mgr stream_assembler event_builder event_builder_reduced
 export PLACE_DENSITY = 0.42
 endif
 
-# The builder's select registers take the EoC view straight from its inputs,
-# so at the 0.45 ns margin the hold repair wanted more buffers than its cap
-# allows (3,032 inserted, then RSZ-0060). It keeps the earlier 0.2 ns.
-ifneq ($(filter event_builder event_builder_reduced,$(SBY_UNIT)),)
-export HOLD_SLACK_MARGIN = 0.2
+# HOLD MARGIN
+# The flow repairs hold for the last time on global-route parasitics. The EoC
+# buffer's layouts lost 0.15 to 0.2 ns of hold slack between that repair and
+# the extracted parasitics of the final report, so its repair aims 0.45 ns
+# above each check. The other units keep 0.2 ns, because at 0.45 ns the column
+# sequencer's repair reached the flow's cap of buffers (RSZ-0060, 717 inserted)
+# from a worst hold slack of +0.10 ns before repair, and the builder's reached
+# it after 3,032 buffers.
+ifeq ($(SBY_UNIT),eoc_buffer)
+export HOLD_SLACK_MARGIN = 0.45
 endif
 
 # POWER GRID
