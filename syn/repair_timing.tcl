@@ -80,12 +80,16 @@ if {[llength $reset_paths] == 0} {
   error "no timed path starts at i_rst_n"
 }
 set reset_slack [get_property [lindex $reset_paths 0] slack]
+set worst_path [lindex [find_timing_paths -path_delay max -sort_by_slack] 0]
+set worst_ends "[get_full_name [get_property $worst_path startpoint]]\
+  [get_full_name [get_property $worst_path endpoint]]"
 
 set out [open $report w]
 puts $out "after buffering worst slack $worst"
 puts $out "after buffering tns $tns"
 puts $out "after buffering failing endpoints $failing"
 puts $out "after buffering reset worst slack [format %.3f $reset_slack]"
+puts $out "after buffering worst path $worst_ends"
 puts $out "instances [llength [get_cells -hierarchical *]]"
 close $out
 write_paths $report $::env(SBY_PATHS)

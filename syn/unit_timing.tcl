@@ -5,13 +5,21 @@ link_design $::env(UNIT)
 set ::env(DESIGN_NAME) $::env(UNIT)
 source [file join [file dirname [info script]] constraint.sdc]
 
-# The reset is one unbuffered net before placement, so it is left to the layout.
+# The reset is one unbuffered net until the repair buffers it, so it is timed
+# only after sizing.
 set_false_path -from [get_ports i_rst_n]
 
 report_worst_slack -max -digits 3
+set path_end [lindex [find_timing_paths -path_delay max -sort_by_slack] 0]
+puts "worst path [get_full_name [get_property $path_end startpoint]]\
+  [get_full_name [get_property $path_end endpoint]]"
+puts "instances [llength [get_cells *]]"
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -digits 3
 
 # PORT CLASSES
+# The classes are read on this netlist, before buffering and sizing. The
+# repair adds buffers, resizes and clones gates, which does not change whether
+# a logic cell lies between a port and the registers.
 # A bus is logic when a cell other than a buffer, tie cell, flop, latch or SRAM
 # macro lies between one of its bits and the unit's registers. The cones stop
 # at the registers, and the unit itself shows up in them with an empty name.
