@@ -4,9 +4,9 @@ Timing budgets
 The block is laid out unit by unit, so each unit is timed alone against
 ``syn/constraint.sdc`` and the paths between units are covered by port
 budgets. The layout flow reads the SDC with ``DESIGN_NAME`` set to the unit
-(``sby_event_builder`` and so on), and ``syn/unit_timing.tcl`` reads the same
-file with the same name, so the unit timing and the layout see the same
-budgets.
+(``sby_event_builder`` and so on), and ``syn/unit_timing.tcl`` and the
+repair in ``make unit-timing`` read the same file with the same name, so the
+unit timing and the layout see the same budgets.
 
 Port budgets
 ------------
@@ -90,9 +90,9 @@ Connections through logic on both sides
 ----------------------------------------
 
 ``syn/unit_timing.tcl`` sorts every port of every synthesized unit into
-registered and combinational. An output is registered when only buffers lie
-between its flop and the port, and an input is registered when it reaches
-only flops. ``syn/port_budgets.py`` then walks the instance connections of
+registered and combinational, on the netlist before sizing. An output is
+registered when only buffers lie between its flop and the port, and an input
+is registered when it reaches only flops. ``syn/port_budgets.py`` then walks the instance connections of
 ``rtl/sby_top.sv`` and lists every connection that is combinational in both
 units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
 both and fails when a pair leaves less than the margin. For the current RTL it
@@ -260,67 +260,122 @@ Per-unit results
 ----------------
 
 Worst setup slack of each unit at 12.5 ns, slow corner (1.08 V, 125 C), from
-``make unit-timing``. The units are synthesized alone, before placement and
-without wire load, and the SRAM macro of the EoC buffer is timed with its own
-slow-corner Liberty.
+``make unit-timing``. Each unit is synthesized alone with Yosys and ABC, then
+buffered and sized by OpenROAD with ``syn/repair_timing.tcl`` against its own
+budgets, the same repair that ``make synth`` runs on the whole block. The
+timing is before placement, with zero wire length and an ideal clock, and the
+SRAM macro of the EoC buffer is timed with its own slow-corner Liberty. The
+ABC column is the slack of the netlist before sizing, with the reset input
+cut because it is still one unbuffered net. After sizing the reset is
+buffered and timed like any other input.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 12 42
+   :widths: 24 11 11 38 11
 
    * - unit
-     - slack (ns)
-     - limiting path
+     - sized (ns)
+     - ABC (ns)
+     - limiting path after sizing
+     - instances added
    * - ``sby_event_builder``
-     - -0.75
+     - +0.001
+     - -0.751
      - ``i_ent`` (an ITAGL bit) to ``o_pop``
-   * - ``sby_eoc_buffer``
-     - +0.39
-     - ``i_pop`` to the entry ring's head
-   * - ``sby_power_ctrl``
-     - +0.57
-     - ``i_req`` to the enable of a clock gate
-   * - ``sby_regs``
-     - +0.70
-     - ``i_trig_accepted`` to ``o_clk_req``
-   * - ``sby_lane_framer``
-     - +0.82
-     - ``i_valid`` to ``o_clk_req``
-   * - ``sby_trigger_mgr``
-     - +1.08
-     - ``i_tag_rd_itag`` to ``o_tag_rd_tag``
-   * - ``sby_skid_buffer``
-     - +1.16
-     - ``i_ready`` to a flop
-   * - ``sby_tot_packer``
-     - +1.28
-     - ``i_ready`` to ``o_ready``
+     - 2,026
    * - ``sby_lane_distributor``
-     - +1.60
-     - ``i_fr_ready`` to ``o_fr_valid``
+     - +0.394
+     - +1.599
+     - ``i_rst_n`` to ``o_lane_pd``
+     - 67
+   * - ``sby_eoc_buffer``
+     - +0.510
+     - +0.389
+     - ``i_pop`` to the entry ring's head
+     - 2,790
+   * - ``sby_power_ctrl``
+     - +0.576
+     - +0.574
+     - ``i_req`` to the enable of a clock gate
+     - 6
+   * - ``sby_regs``
+     - +0.699
+     - +0.699
+     - ``i_trig_accepted`` to ``o_clk_req``
+     - 157
+   * - ``sby_lane_framer``
+     - +0.817
+     - +0.817
+     - ``i_valid`` to ``o_clk_req``
+     - 49
+   * - ``sby_skid_buffer``
+     - +1.161
+     - +1.161
+     - ``i_ready`` to a flop
+     - 1
+   * - ``sby_tot_packer``
+     - +1.301
+     - +1.277
+     - ``i_ready`` to ``o_ready``
+     - 504
+   * - ``sby_trigger_mgr``
+     - +1.370
+     - +1.077
+     - flop to ``o_in_flight``
+     - 824
    * - ``sby_cmd_decoder``
-     - +2.07
+     - +2.057
+     - +2.065
      - flop to ``o_reg_addr``
-   * - ``sby_col_seq``
-     - +3.07
-     - ``i_cfg_timeout`` to ``o_abort``
+     - 16
    * - ``sby_hitmap_encoder``
-     - +3.28
+     - +3.291
+     - +3.277
      - ``i_ready`` to ``o_ready``
+     - 430
+   * - ``sby_col_seq``
+     - +3.430
+     - +3.067
+     - ``i_cfg_timeout`` to ``o_abort``
+     - 241
    * - ``sby_stream_assembler``
-     - +4.00
+     - +4.158
+     - +4.004
      - ``i_ready`` to ``o_ready``
+     - 3,276
    * - ``sby_block_splitter``
-     - +5.70
+     - +5.650
+     - +5.697
      - ``i_ready`` to ``o_ready``
+     - 36
 
-13 of the 14 units meet 12.5 ns with the budgets, and every connection in
-the list above leaves the margin. The event builder misses by 0.75 ns on its
-path from the view to the pop. In ``make unit-timing`` it showed +0.25 ns on
-the same path before the segment compare of the select's last-region flag
-was dropped. Both netlists are 23 cells deep there, and ABC's mapping of the
-smaller logic is 1.0 ns slower. The smallest slacks sit on ports with tight
-budgets rather than on paths inside a unit.
+All 14 units meet 12.5 ns after sizing, and every connection in the list
+above leaves the margin. The smallest slacks sit on ports with tight budgets
+rather than on paths inside a unit.
+
+The event builder misses by 0.751 ns before sizing on its path from the view
+to the pop. The buffering alone brings it to -0.264 ns, and the timing repair
+then upsizes four gates and swaps the pins of ten to reach +0.001 ns. Note
+that the repair stops as soon as no endpoint fails, so this figure shows that
+sizing closes the path and says nothing about spare margin. Before the
+segment compare of the select's last-region flag was dropped, the ABC netlist
+showed +0.25 ns on the same path at the same depth of 23 cells. ABC neither
+sizes nor sees the late arrival of the view, so its mapping of the smaller
+logic came out 1.0 ns slower. All 23 cells on that path have the weakest
+drive, and eight of them are four-input NAND, NOR or OR gates.
+
+The lane distributor's worst path after sizing starts at the reset, which
+forces the lanes' power-down within the cycle. That path has 9.5 + 4.0 -
+12.5 = 1.0 ns, from the plain budget of ``i_rst_n`` and the 4.0 ns of
+``o_lane_pd``. Its data paths had +1.599 ns before sizing (``i_fr_ready`` to
+``o_fr_valid``). Every other unit keeps at least +3.25 ns on its reset paths
+(the trigger manager).
+
+In the units without a failing path the repair only buffers for slew,
+capacitance and fanout, which moves their slack by -0.05 to +0.36 ns. Every
+instance the repair added to the ABC netlist is such a buffer.
+A full run took 5.2 minutes, 2.6 of them for the event builder, and the
+repair itself took at most 24 seconds per unit.
 
 Clock skew between units
 ------------------------
@@ -378,14 +433,16 @@ Caveats
 
 - Unit timing maps each unit with ABC at the 12.5 ns clock alone. ABC takes
   every input as arriving at the clock edge, so it may place a late port deep
-  in a gate chain. The OR of the status events in ``sby_regs`` is mapped as a
-  chain of gates, which sets that unit's +0.70 ns.
-  The layout flow repairs against the SDC, which carries the real arrival.
-- Unit timing times data pins only, while the layout times the reset input
-  too, at the plain 3.0 ns. The lane distributor forces the lanes' power-down
-  from the reset input within the cycle, so ``o_lane_pd`` gets 4.0 ns and the
-  framer's ``i_pd`` 7.5 ns. With 3.0 ns that output missed by 0.36 ns in the
-  distributor's layout.
+  in a gate chain. The OpenROAD repair reads the real arrivals from the SDC,
+  but it only buffers, sizes, clones gates and swaps pins, and it leaves a
+  path alone once it passes. The OR of the status events in ``sby_regs`` is
+  mapped as a chain of gates, which sets that unit's +0.70 ns before and
+  after sizing.
+- The slack before sizing leaves the reset input out, while the slack after
+  sizing and the layout time it at the plain 3.0 ns. The lane distributor
+  forces the lanes' power-down from the reset input within the cycle, so
+  ``o_lane_pd`` gets 4.0 ns and the framer's ``i_pd`` 7.5 ns. With 3.0 ns
+  that output missed by 0.36 ns in the distributor's layout.
 - The skid buffer, the lane framer, the EoC buffer and the column sequencer
   have several instances. Every instance gets the same budgets.
 - The clock requests end at the power controller's clock gates, whose enable

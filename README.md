@@ -79,7 +79,7 @@ so that one failing stage does not stop the others, and ends with one line
 | `make synth` | whole-block synthesis in the OpenROAD flow for IHP SG13G2, one unit at a time, with cells per unit, the triplication count, and slow-corner timing before and after buffering (outside CI) |
 | `make netlist-sim` | the netlist of the last `make synth` started from X in Icarus, then top-level tests (the upset test among them) on the netlist under Verilator, every net traced (outside CI) |
 | `make power` | OpenSTA power of the synthesized netlist from netlist-simulation VCDs at 1e-6 and 1e-3; fails below 90 % of cell pins annotated from the VCD (outside CI) |
-| `make unit-timing` | each unit synthesized alone and timed at the slow corner against the port budgets of `syn/constraint.sdc`, with each port sorted into registered or through logic and given its minimum delay (`syn/unit_timing.tcl`), then the checks that every connection through logic on both sides fits its pair of budgets and that on every connection between units the driver's hold time covers the receiver's input minimum plus the skew allowance (`syn/port_budgets.py`) (outside CI) |
+| `make unit-timing` | each unit synthesized alone and timed at the slow corner against the port budgets of `syn/constraint.sdc`, with each port sorted into registered or through logic and given its minimum delay (`syn/unit_timing.tcl`), then buffered and sized by OpenROAD as in `make synth` (`syn/repair_timing.tcl`) and timed again, failing on a negative slack after sizing, then the checks that every connection through logic on both sides fits its pair of budgets and that on every connection between units the driver's hold time covers the receiver's input minimum plus the skew allowance (`syn/port_budgets.py`) (outside CI) |
 | `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`). `syn/pnr_report.py` reads the flow's own metrics and final report: router DRC count, worst setup and hold slack at the slow and fast corners (extracted parasitics, propagated clocks), supply grids joined, and clock latency to flops and SRAM macros. It fails on a DRC violation, a negative slack, an open supply grid or a layout timed against another SDC. `syn/pnr.sh --signoff [--sdc FILE]` re-runs the flow's final report on finished layouts (outside CI) |
 | `make flop-counts` | regenerates `dv/tb/sby_flop_counts.svh`, the flops per clock branch; `make test` fails if it is stale |
 
@@ -127,7 +127,7 @@ testbenches.
 | Event builder and the eight EoC buffers (without SRAM) | 146,584 cells (24,193 and 122,391), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (26,330 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc` | not met: 13 of 14 units met, from +0.39 ns (EoC buffer, pop to the ring's head, with the SRAM's slow Liberty) to +5.70 ns (block splitter), register file +0.70. The event builder shows -0.75 ns from the view to the pop, against +0.25 ns before the segment compare of its select's last-region flag was dropped | at least 0 | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.001 ns (event builder, view to pop, where the repair stops at zero) to +5.65 ns (block splitter). Next are the lane distributor at +0.39 ns (reset to lane power-down) and the EoC buffer at +0.51 ns (pop to the ring's head, with the SRAM's slow Liberty). Before sizing, with the reset cut, the event builder shows -0.751 ns on the same path and the other 13 units +0.39 to +5.70 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 41, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 88 connections, 85 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
@@ -266,10 +266,12 @@ or a weakness found, with its reason. No test is in
   ring entries, which put the SRAM round trip of the reduced formal buffer
   past the time limit of its deep tasks, so it was not kept.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
-  `i_ent` to `o_pop`) has 5.5 ns and keeps +0.25 ns in `make unit-timing`.
-  The old 2.5 ns path on the same pair lost its whole 0.55 ns of unit-timing
-  slack in layout, and the builder's layout at two groups kept only
-  +0.02 ns of setup slack after global routing.
+  `i_ent` to `o_pop`) has 5.5 ns. In `make unit-timing` it shows -0.751 ns
+  on the ABC netlist and +0.001 ns after sizing, which is where the repair
+  stops, so it keeps no measured margin for layout. The old 2.5 ns path on
+  the same pair had 0.55 ns in unit timing before sizing and lost all of it
+  in layout, and the builder's layout at two groups kept only +0.02 ns of
+  setup slack after global routing.
 - The flow repairs hold only up to global routing, and detailed routing
   took about 0.15 ns of the margin away, so `HOLD_SLACK_MARGIN` is now
   0.45 ns. The EoC buffer's layout on the RTL before its entry ring, re-run
@@ -288,9 +290,9 @@ or a weakness found, with its reason. No test is in
   part of the +3.71 ns. The figure `make synth` prints before buffering is
   not a timing result. The cell count depends on how ABC is split (535,256
   cells flat, 245,037 one unit at a time).
-- Unit timing is before placement, without wire load or clock latency, and
-  times data pins only. In layout a unit's own clock latency counts against
-  its outputs, and the reset input is timed too.
+- Unit timing is before placement, without wire load or clock latency. It
+  times the reset input only after sizing, when the reset is buffered. In
+  layout a unit's own clock latency counts against its outputs.
 - There is no top-level clock tree and no extracted wire between units.
   `doc/timing.rst` ("Clock skew between units") states the room the budgets
   leave, 0.1 ns of skew between unit clock ports on each connection, and
