@@ -66,19 +66,34 @@ must be at least the receiver's input minimum plus the skew allowance.
      - 0.6 ns
      - 0.5 ns
      - 0.1 ns
+   * - event builder's pop to EoC buffer (``o_pop`` to ``i_pop``)
+     - 0.6 ns
+     - 0.5 ns
+     - 0.1 ns
 
 The EoC view leaves the entry ring's flops through the 12:1 view mux, so it
 can hold its data longer than an output driven straight from a flop. With the
 view holding 0.6 ns, the event builder's view inputs (about 400 bits per
-group) can assume 0.5 ns and need no hold buffers.
+group) can assume 0.5 ns and need no hold buffers. The builder's pop follows
+the view through the select, so it holds 0.6 ns as well. In the EoC buffer's
+layout at the default pair, the hold repair could not add delay behind the pop
+input without breaking the setup of the same path (1.4 ns), and left the
+ring's count at -0.11 ns of hold.
+
+The flow's hold repair aims 0.2 ns above every check (``HOLD_SLACK_MARGIN``
+in ``syn/config.mk``), so the margin is counted once on each side of a
+connection. The EoC buffer's repair aims 0.45 ns above, because its layouts
+lost up to 0.2 ns of hold slack after the last repair. At 0.45 ns the column
+sequencer's repair reached the flow's buffer cap (20 % of the instances) from
+a worst hold slack of +0.10 ns, so the other units keep 0.2 ns.
 
 ``syn/unit_timing.tcl`` writes each port's minimum next to its budget, and
 ``syn/port_budgets.py`` checks the rule on every connection between two units
 in ``rtl/sby_top.sv``, with or without logic on either side. A clock request
 that passes the OR of a shared branch is checked from the unit that drives
 it. ``make unit-timing`` fails when a connection breaks the rule. For the
-current RTL it checks 88 connections, 85 of them at the default pair and the
-three view connections at 0.6 and 0.5 ns, and every one holds.
+current RTL it checks 88 connections, 84 of them at the default pair and the
+three view connections and the pop at 0.6 and 0.5 ns, and every one holds.
 
 The ports of ``sby_top`` lie outside that check. The block's own inputs
 (column buses, command port, serializer ready) assume the 0.2 ns minimum, so

@@ -216,9 +216,13 @@ dict for {name budget} $unit_payload {
 # On every connection the driver's hold time must cover the receiver's input
 # minimum plus the skew allowance. The EoC view leaves the entry ring's flops
 # through the 12:1 view mux, so it holds 0.6 ns and the event builder's view
-# inputs, about 400 bits per group, need no hold buffers below 0.5 ns.
+# inputs, about 400 bits per group, need no hold buffers below 0.5 ns. The
+# builder's pop follows the view through the select, so it holds 0.6 ns too.
+# The EoC buffer's pop input then needs no hold buffers on a path whose setup
+# has only 1.4 ns, where at 0.2 ns the repair left the ring's count at -0.11 ns.
 set port_min_delays {
   sby_eoc_buffer {
+    i_pop 0.5
     o_ent_valid 0.6
     o_ent 0.6
     o_empty 0.6
@@ -227,6 +231,7 @@ set port_min_delays {
     i_ent_valid 0.5
     i_ent 0.5
     i_eoc_empty 0.5
+    o_pop 0.6
   }
 }
 set unit_min_delays [expr {[dict exists $port_min_delays $design] ? [dict get $port_min_delays $design] : {}}]
