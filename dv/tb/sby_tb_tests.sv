@@ -2327,6 +2327,7 @@ module sby_tb_tests (
   `include "sby_tb_tests_meet.svh"
   `include "sby_tb_tests_meet_exact.svh"
   `include "sby_tb_tests_review.svh"
+  `include "sby_tb_tests_probe.svh"
 
   // MAIN
   initial begin
@@ -2387,6 +2388,7 @@ module sby_tb_tests (
         if (!found) run_collide_test(test_name, found);
         if (!found) run_meet_test(test_name, found);
         if (!found) run_review_test(test_name, found);
+        if (!found) run_probe_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase
