@@ -87,7 +87,8 @@ Features and tests
      - ``top_probe_overlap``, ``top_last_column_hit``, ``top_col_stall``,
        ``top_col_errors``, ``top_col_answer_errors``, ``top_cut_to_tag``,
        ``top_counter_race``, ``top_random_occ``, ``top_write_meets_wait``,
-       ``top_readout_pace``, ``top_timeout_write_exact``
+       ``top_readout_pace``, ``top_timeout_write_exact``,
+       ``top_probe_younger_abort``
      - ``column_requests_cg``, ``column_answers_cg``, ``column_beats_cg``,
        ``column_events_cg``
    * - Watermark and EoC overflow
@@ -456,6 +457,20 @@ reaches the units counts as sent before it.
        in exactly the first cycle t + n with n above the COL_TIMEOUT in
        force, or equal to it and no answer, COL_TIMEOUTS +1 and the marker
        with the other ccols whole
+   * - ``top_probe_younger_abort``
+     - two probes outstanding in group 0 (the second trigger three cycles
+       after one with 48 regions in ccol 1): the younger probe's ccol 2
+       answer held past COL_TIMEOUT 20; the older probe's ccol 2 held with
+       the younger answer queued behind it; both held while COL_TIMEOUT is
+       lowered from 255 to 20; the same with the older probe's ccol 1
+       stalled after its first beat; the younger answer in the last cycle
+       the bound allows and one cycle later
+     - every abort (column, ITAGL, cycle) exactly as the timeout rule gives
+       it, the younger probe's abort in the first qualifying cycle in which
+       no column of the older probe is aborted (a slip of 0, 1 and 2
+       cycles), no abort for the answer in the last allowed cycle,
+       COL_TIMEOUTS by the aborts, the marker on each event with an abort
+       and every region of the other columns delivered
    * - ``top_watermark_write_exact``
      - EOC_WATERMARK lowered to 0 while the read of ccol 4 waits behind 330
        regions of an older event in group 0, lanes held, three times, once

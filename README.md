@@ -451,9 +451,10 @@ or a weakness found, with its reason. No test is in
   lengths of its directed phases are fixed. Its throughput and drain figures
   were the same for seeds 1 to 3.
 - The abort rule for the younger of two outstanding probes (the first cycle
-  past the bound in which no column of the older probe is aborted) is stated
-  in `doc/interface.rst` from the RTL's rule of one abort ITAGL per cycle,
-  and no test drives it.
+  past the bound in which no column of the older probe is aborted) was
+  stated in `doc/interface.rst` from the RTL's rule of one abort ITAGL per
+  cycle. `top_probe_younger_abort` drives it with slips of 0, 1 and 2 cycles,
+  but no test sends a late answer after the younger probe's abort.
 - `.ci/run` installs missing tools with apt, but sby, eqy and slang are not
   Debian packages, so a machine without them stops with "required tool ...
   is not available".
