@@ -477,13 +477,19 @@ reaches the units counts as sent before it.
        holding the builder in an event of 768 regions in groups 1 to 4, a
        segment of 200 or 201 regions stored in the empty group 0 and
        EOC_WATERMARK raised from 0 to its free count (196 or 194) or one
-       above, before a trigger with regions in ccol 4
+       above, before a trigger with regions in ccol 4. Last, with 200
+       regions stored and EOC_WATERMARK 196, an event with 10 regions in
+       ccol 1 (last beat in cycle t) and 3 in ccol 2, and a write of 187 or
+       186 whose last symbol is swept from t - 3 to t + 3
      - no read while the lanes are held; ccol 4 read no earlier than 3
        cycles before the last sample that still counts the oldest event,
        and ccol 31 no earlier than 3 cycles before the last sample that
        counts two. At the free count the read of ccol 4 goes while the
-       lanes are held, one above it waits for the release; every event
-       whole
+       lanes are held, one above it waits for the release. In the sweep,
+       ccol 2 is read in exactly the first cycle from t in which the free
+       count (each beat counted from two cycles after it) reaches the value
+       in force, or not in the 80 cycles after t while the lanes are held;
+       every event whole
 
 Command port and triggers
 -------------------------

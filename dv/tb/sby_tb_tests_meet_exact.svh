@@ -688,19 +688,12 @@
     return (2 * rows > EOC_SHOWN_FREE) ? 0 : EOC_SHOWN_FREE - 2 * rows;
   endfunction
 
-  task automatic watermark_free_trial(int count, int above, ref string summary);
+  // Lanes held, the builder held, and a segment of count regions stored in group 0
+  task automatic store_segment(int count, int tag);
     sby_tb_hit_set hits;
     int stored_index;
-    int waiting_index;
-    int free_count;
-    int watermark;
-    longint previous_read;
     longint start;
-    longint applied;
-    longint released;
 
-    free_count = free_count_of(count);
-    watermark  = free_count + above;
     reg_write(ADDR_EOC_WATERMARK, 0);
     hold_lanes(1);
     wait_cycles(8);
@@ -712,11 +705,11 @@
     merge(hits, region_set(25, 0, 192));
     stored_index = sb.accepted.size() + 1;
     sb.gen.push_directed(hits);
-    send_trigger('h5B + above);
+    send_trigger(tag);
     hits = region_set(1, 0, count - count / 2);
     merge(hits, region_set(2, 0, count / 2));
     sb.gen.push_directed(hits);
-    send_trigger('h5D + above);
+    send_trigger(tag + 2);
     wait_cmds();
     if (sb.accepted.size() != stored_index + 1) tb_fail("the two triggers were not both accepted");
     start = cycle;
@@ -725,6 +718,20 @@
       @(negedge i_clk);
       if (cycle - start > 3000) tb_fail("the segment in group 0 was never read");
     end
+  endtask
+
+  task automatic watermark_free_trial(int count, int above, ref string summary);
+    sby_tb_hit_set hits;
+    int waiting_index;
+    int free_count;
+    int watermark;
+    longint previous_read;
+    longint applied;
+    longint released;
+
+    free_count = free_count_of(count);
+    watermark  = free_count + above;
+    store_segment(count, 'h5B + above);
 
     // Raise, then the waiting read
     reg_write(ADDR_EOC_WATERMARK, watermark);
@@ -779,6 +786,136 @@
     reg_write(ADDR_EOC_WATERMARK, 192);
   endtask
 
+  // EOC_WATERMARK WRITTEN WHILE REGIONS ARE ON THEIR WAY
+  // Group 0 holds a stored segment of 200 regions and shows 196 free, and
+  // EOC_WATERMARK is 196. The next event reads 10 regions from ccol 1, in
+  // beats that end in cycle t, and waits to read ccol 2. A beat counts in the
+  // free count two cycles after it, so the count is 188 in t, 187 in t + 1
+  // and 186 from t + 2. A write of 187 or 186 is swept around t, and the read
+  // of ccol 2 must go in the first cycle from t in which the count reaches
+  // the value in force, or not at all while the lanes are held.
+  localparam int STORED_REGIONS = 200;
+  localparam int RACING_REGIONS = 10;  // ccol 1 regions of the event that waits
+  localparam int HELD_WINDOW = 80;  // cycles after t with the lanes still held
+
+  bit watch_ccol1 = 0;
+  longint ccol1_beats[$];
+
+  always @(posedge tb_top.smp)
+    if (watch_ccol1 && tb_top.rst_n && tb_top.col_beat_valid[0]) ccol1_beats.push_back(cycle);
+
+  // The open segment starts a new row, and its single region counts one
+  function automatic int racing_free_count(int stored_free, longint beats[$], longint at);
+    int regions = 0;
+    foreach (beats[i]) if (beats[i] <= at - 2) regions++;
+    return stored_free - 2 * ((regions + 1) / 2) + regions % 2;
+  endfunction
+
+  // The sequencer issues the next read on the current column's last beat,
+  // so the read of ccol 2 is first compared in the cycle of that beat.
+  function automatic longint racing_read(int stored_free, longint beats[$], int watermark,
+                                         longint applied, longint last);
+    int in_force;
+    for (longint at = beats[$]; at <= last; at++) begin
+      in_force = (at >= applied) ? watermark : stored_free;
+      if (racing_free_count(stored_free, beats, at) >= in_force) return at;
+    end
+    return -1;
+  endfunction
+
+  function automatic string from_t(longint offset);
+    if (offset == 0) return "t";
+    return $sformatf("t %s %0d", (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset);
+  endfunction
+
+  task automatic watermark_beat_trial(int watermark, int offset, int tag, ref string summary,
+                                      ref string failures);
+    sby_tb_hit_set hits;
+    int stored_free;
+    int idle;
+    longint previous_first;
+    longint previous_second;
+    longint start;
+    longint last_beat;
+    longint written;
+    longint applied;
+    longint expected;
+    longint seen;
+    longint released;
+    string outcome;
+
+    stored_free = free_count_of(STORED_REGIONS);
+    store_segment(STORED_REGIONS, tag);
+    reg_write(ADDR_EOC_WATERMARK, stored_free);
+    previous_first = read_cycle[0];
+    previous_second = read_cycle[1];
+    ccol1_beats.delete();
+    watch_ccol1 = 1;
+    hits = region_set(1, 20, RACING_REGIONS);
+    merge(hits, region_set(2, 60, 3));
+    sb.gen.push_directed(hits);
+    send_trigger(tag + 4);
+
+    // Write placed from the read of ccol 1, whose beats end in read + 11
+    start = cycle;
+    while (read_cycle[0] == previous_first) begin
+      @(negedge i_clk);
+      #1;
+      if (cycle - start > 200) tb_fail("ccol 1 was never read for the waiting event");
+    end
+    if (cmd_symbols.size() != 0) tb_fail("the trigger was still on the command port at the read");
+    last_beat = read_cycle[0] + longint'(RACING_REGIONS) + 1;
+    idle = int'(last_beat + longint'(offset) - cycle - 7);
+    if (idle < 0)
+      tb_fail($sformatf("a write cannot end %0d cycles after the last beat of ccol 1", offset));
+    cmd_idle(idle);
+    cmd_write(ADDR_EOC_WATERMARK, watermark);
+    while (cycle <= last_beat + longint'(HELD_WINDOW)) @(negedge i_clk);
+    watch_ccol1 = 0;
+
+    if (ccol1_beats.size() != RACING_REGIONS)
+      tb_fail($sformatf("ccol 1 sent %0d beats, %0d injected", ccol1_beats.size(), RACING_REGIONS));
+    last_beat = ccol1_beats[$];
+    applied = sb.value_from[ADDR_EOC_WATERMARK][$];
+    written = applied - 2;
+    if (written - last_beat != longint'(offset))
+      tb_fail($sformatf(
+              "the write of EOC_WATERMARK ended in %s, the trial needs %s",
+              from_t(written - last_beat),
+              from_t(longint'(offset))
+              ));
+    expected = racing_read(stored_free, ccol1_beats, watermark, applied,
+                           last_beat + longint'(HELD_WINDOW));
+    seen = (read_cycle[1] == previous_second) ? -1 : read_cycle[1];
+    outcome = $sformatf(
+        "EOC_WATERMARK %0d ending in %s: ccol 2 read %s, expected %s",
+        watermark,
+        from_t(longint'(offset)),
+        (seen < 0) ? "none" : from_t(seen - last_beat),
+        (expected < 0) ? "none" : from_t(expected - last_beat)
+    );
+    summary = {summary, " [", outcome, "]"};
+    if (seen != expected)
+      failures = {
+        failures,
+        $sformatf(
+            " [%s, with t = %0d, ccol 1 read in %0d and the lanes held up to t + %0d]",
+            outcome,
+            last_beat,
+            read_cycle[0],
+            HELD_WINDOW
+        )
+      };
+
+    // Release
+    align_commands(released);
+    ser_hold = 0;
+    drain();
+    if (read_cycle[1] == previous_second) tb_fail("ccol 2 was never read after the release");
+    if (seen < 0 && read_cycle[1] < released)
+      tb_fail("ccol 2 read after the held window but before the lanes were released");
+  endtask
+
   task automatic test_watermark_raise();
     sby_tb_hit_set hits;
     int held_index;
@@ -795,6 +932,7 @@
     longint last_two = -1;
     bit seen_one = 0;
     string summary = "";
+    string failures = "";
 
     reg_write(ADDR_LANES, 2);
     reg_write(ADDR_SERVICE_PERIOD, 1);
@@ -870,11 +1008,21 @@
       for (int above = 0; above < 2; above++) watermark_free_trial(count, above, summary);
     $display("EOC_WATERMARK raised to the free count of group 0:%s", summary);
 
+    // Written while the beats of ccol 1 count in
+    summary = "";
+    for (int counted = RACING_REGIONS - 1; counted <= RACING_REGIONS; counted++)
+      for (int offset = -3; offset <= 3; offset++)
+        watermark_beat_trial(free_count_of(STORED_REGIONS) - counted, offset,
+                             'h70 + 8 * (offset + 3) + counted % 2, summary, failures);
+    $display("EOC_WATERMARK written around the last beat t of ccol 1:%s", summary);
+    reg_write(ADDR_EOC_WATERMARK, 192);
+
     sb.gen.occupancy = 1e-4;
     send_triggers(4, 3, 20);
     finish_checks();
     foreach (sb.event_truncated[e])
       if (sb.event_truncated[e]) tb_fail($sformatf("event %0d truncated", e));
+    if (failures != "") tb_fail({"read of ccol 2 in the wrong cycle:", failures});
   endtask
 
   task automatic run_meet_exact_test(string name, output bit found);
