@@ -238,7 +238,10 @@ column is legal. A column that does not answer is handled by the timeout.
   echoed ITAGL, the last one with ``i_col_beat_last``. The first beat comes
   two cycles after the read in nominal operation. A region always has at
   least one hit, so a beat's hit map is never zero. A column drain is never
-  stalled by the block once it starts. Gaps between beats are legal.
+  stalled by the block once it starts. Gaps between beats are legal. The
+  read of a group's next column with hits is issued at the earliest in the
+  cycle in which the current read's last beat arrives, so with the nominal
+  latency a column with hits costs one idle cycle on the group's beats.
 * Abort. The group raises ``o_col_abort[c]`` with an ITAGL. The column drops
   all its marks and any drain for that ITAGL. Beats it had already launched
   may still arrive and are ignored.

@@ -391,11 +391,10 @@ or a weakness found, with its reason. No test is in
   specification now gives for raises and lowerings. `top_watermark_raise`
   also writes EOC_WATERMARK around the last beat of a column read, which
   checks the cycle in which a region from a column bus starts to count in
-  the free count. Its expected read cycles assume that the next column's
-  read can go in the cycle of the current column's last beat, as the
-  microarchitecture note describes the sequencer ("Front end"). Section
-  "Column bus" of the interface specification does not give that cycle. The
-  case leaves the free count's rules for the end of a segment unchecked.
+  the free count. Its expected read cycles rest on the rule that the next
+  column's read can go in the cycle of the current column's last beat, which
+  the interface specification ("Column bus") now states. The case leaves the
+  free count's rules for the end of a segment unchecked.
 - The meeting tests were mended after a read-through with planted faults on
   copies: clear_meets now fails when no gap puts the clear in the strobe's
   cycle, col_error_idle requires the group's branch to be gated before each
