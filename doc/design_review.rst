@@ -192,8 +192,11 @@ under ``dv/formal`` and its task in the ``.sby`` file.
        2.5 ns output budget has no room for the unit's clock latency.
      - medium
      - The view is selected by a one-hot head. The EoC buffer's view outputs
-       get 3.0 ns and its pop input 2.0 ns, and the builder's inputs 8.5 ns
-       and its pop output 9.5 ns, so the select keeps 5.5 ns.
+       got 3.0 ns and its pop input 2.0 ns, and the builder's inputs 8.5 ns
+       and its pop output 9.5 ns, so the select keeps 5.5 ns. The first
+       layout of the ring showed 1.06 ns of clock latency in the EoC buffer,
+       so the view now has 3.6 ns (5.0 ns for the payload fields), the pop
+       input 1.4 ns, and the builder 7.9 and 10.1 ns.
      - ``make unit-timing``: the view leaves the EoC buffer 1.56 ns after the
        edge, and the pop reaches the ring's head with +0.39 ns
    * - 18
@@ -205,8 +208,9 @@ under ``dv/formal`` and its task in the ``.sby`` file.
        the entries before its segment end share its ITAGL. This took the
        path from +0.03 to +0.25 ns before placement. If the builder's layout
        still misses here, the EoC buffer can keep per-slot head flags again.
-     - ``make unit-timing`` (+0.25 ns on the builder's path from ``i_ent`` to
-       ``o_pop``) and the builder's layout in ``make pnr``
+     - ``make unit-timing`` (the path from ``i_ent`` to ``o_pop`` met after
+       sizing) and the builder's layout at two groups in ``make pnr``
+       (+0.58 ns on that path with extracted parasitics at the slow corner)
    * - 19
      - The EoC buffer's unit testbench expected the group to hold 390
        regions (rows and the six-entry prefetch), because the builder's
