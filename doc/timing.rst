@@ -320,16 +320,16 @@ buffered and timed like any other input.
      - -0.751
      - ``i_ent`` (an ITAGL bit) to ``o_pop``
      - 2,026
+   * - ``sby_eoc_buffer``
+     - +0.018
+     - -0.211
+     - ``i_pop`` to the entry ring's head
+     - 2,790
    * - ``sby_lane_distributor``
      - +0.394
      - +1.599
      - ``i_rst_n`` to ``o_lane_pd``
      - 67
-   * - ``sby_eoc_buffer``
-     - +0.510
-     - +0.389
-     - ``i_pop`` to the entry ring's head
-     - 2,790
    * - ``sby_power_ctrl``
      - +0.576
      - +0.574
@@ -387,7 +387,10 @@ buffered and timed like any other input.
      - 36
 
 All 14 units meet 12.5 ns after sizing, and every connection in the list
-above leaves the margin. The smallest slacks sit on ports with tight budgets
+above leaves the margin. The EoC buffer's pop input has 1.4 ns since 0.6 ns
+of its loop moved to the view (`Connections through logic on both sides`_),
+and it meets that only after sizing, with +0.018 ns. In its layout the
+unit's clock latency adds about 1 ns to the pop input's time. The smallest slacks sit on ports with tight budgets
 rather than on paths inside a unit.
 
 The event builder misses by 0.751 ns before sizing on its path from the view

@@ -127,9 +127,9 @@ testbenches.
 | Event builder and the eight EoC buffers (without SRAM) | 146,584 cells (24,193 and 122,391), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (26,330 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.001 ns (event builder, view to pop, where the repair stops at zero) to +5.65 ns (block splitter). Next are the lane distributor at +0.39 ns (reset to lane power-down) and the EoC buffer at +0.51 ns (pop to the ring's head, with the SRAM's slow Liberty). Before sizing, with the reset cut, the event builder shows -0.751 ns on the same path and the other 13 units +0.39 to +5.70 ns | at least 0 | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.001 ns (event builder, view to pop, where the repair stops at zero) and +0.018 ns (EoC buffer, pop to the ring's head, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next is the lane distributor at +0.39 ns (reset to lane power-down). Before sizing, with the reset cut, the event builder shows -0.751 ns and the EoC buffer -0.211 ns on the same paths, and the other 12 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 41, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
-| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 88 connections, 85 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
+| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 88 connections, 84 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder and the builder's pop at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 5.49 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.1 mW at 1e-3 (36.4, 8.56, 2.74), 100 % of 867,263 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 13 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the event builder at two groups did not finish detailed routing, and the EoC buffer with its entry ring and the changed column sequencer have not been laid out (see known issues) | every unit passes | `make pnr` |
