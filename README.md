@@ -123,9 +123,9 @@ testbenches.
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 32 of 32 tasks pass (10 unbounded proofs, 11 bounded at depth 4 to 16, 11 covers) | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 18.5 minutes on the 8 cores beside two layouts using 4 threads each (lint 8 s, elab 8 s, test 640 s, mutants 327 s, formal 109 s, coverage 18 s); 163 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 163 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
-| Whole block: cells, flops, area | 245,037 cells, 28,055 flops, 5.89 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
-| Event builder and the eight EoC buffers (without SRAM) | 146,584 cells (24,193 and 122,391), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (26,330 buffers), before placement | +3.71 ns, no failing endpoint, reset +5.69 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
+| Whole block: cells, flops, area | 243,834 cells, 28,055 flops, 5.88 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
+| Event builder and the eight EoC buffers (without SRAM) | 144,008 cells (23,505 and 120,503), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,691 buffers), before placement | +3.78 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.68 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
 | Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.001 ns (event builder, view to pop, where the repair stops at zero) and +0.018 ns (EoC buffer, pop to the ring's head, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next is the lane distributor at +0.39 ns (reset to lane power-down). Before sizing, with the reset cut, the event builder shows -0.751 ns and the EoC buffer -0.211 ns on the same paths, and the other 12 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 41, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
@@ -134,19 +134,18 @@ testbenches.
 | Power, typical corner, before placement, 4,000-cycle window | 5.49 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.1 mW at 1e-3 (36.4, 8.56, 2.74), 100 % of 867,263 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 13 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the event builder at two groups did not finish detailed routing, and the EoC buffer with its entry ring and the changed column sequencer have not been laid out (see known issues) | every unit passes | `make pnr` |
 
-The cells per unit of the last `make synth` (typical-library areas), run
-before the column sequencer's timeout change, are:
+The cells per unit of the last `make synth` (typical-library areas) are:
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
-| EoC buffer (without its SRAM) | 8 | 122,391 | 49.9 % | 16,312 | 1,867,694 |
-| stream assembler | 1 | 39,437 | 16.1 % | 2,272 | 512,216 |
-| event builder | 1 | 24,193 | 9.9 % | 1,536 | 291,159 |
-| column sequencer | 8 | 19,805 | 8.1 % | 1,712 | 287,066 |
-| trigger manager | 1 | 12,156 | 5.0 % | 1,594 | 221,143 |
-| skid buffer | 4 | 9,404 | 3.8 % | 2,306 | 189,247 |
-| ToT packer | 1 | 5,771 | 2.4 % | 549 | 85,224 |
-| hit-map encoder | 1 | 5,265 | 2.1 % | 593 | 81,081 |
+| EoC buffer (without its SRAM) | 8 | 120,503 | 49.4 % | 16,312 | 1,849,109 |
+| stream assembler | 1 | 39,437 | 16.2 % | 2,272 | 512,216 |
+| event builder | 1 | 23,505 | 9.6 % | 1,536 | 282,491 |
+| column sequencer | 8 | 21,160 | 8.7 % | 1,712 | 303,901 |
+| trigger manager | 1 | 12,101 | 5.0 % | 1,594 | 220,633 |
+| skid buffer | 4 | 9,404 | 3.9 % | 2,306 | 189,247 |
+| ToT packer | 1 | 5,844 | 2.4 % | 549 | 86,297 |
+| hit-map encoder | 1 | 5,265 | 2.2 % | 593 | 81,081 |
 | registers | 1 | 3,116 | 1.3 % | 409 | 48,391 |
 | lane framer | 4 | 1,789 | 0.7 % | 528 | 45,784 |
 | lane distributor | 1 | 882 | 0.4 % | 135 | 14,738 |
@@ -257,9 +256,9 @@ or a weakness found, with its reason. No test is in
   its entry ring and the column sequencer with its timeout change have not
   been laid out. Units of 3,500 to 15,000 cells routed in 30 minutes to
   1.5 hours.
-- The event builder and the eight EoC buffers are 146,584 cells in
+- The event builder and the eight EoC buffers are 144,008 cells in
   `make synth`, above the 140,000 aimed at for this change. The builder fell
-  from 123,006 to 24,193 cells, but each EoC buffer grew by about 6,600
+  from 123,006 to 23,505 cells, but each EoC buffer grew by about 6,400
   cells, most of it the four 12:1 view muxes of its entry ring. A banked
   view (one row of each of four banks, then a rotation) took about 780
   cells per buffer off in `make unit-timing`, but it needs a multiple of four
@@ -268,28 +267,21 @@ or a weakness found, with its reason. No test is in
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 5.5 ns. In `make unit-timing` it shows -0.751 ns
   on the ABC netlist and +0.001 ns after sizing, which is where the repair
-  stops, so it keeps no measured margin for layout. The old 2.5 ns path on
-  the same pair had 0.55 ns in unit timing before sizing and lost all of it
-  in layout, and the builder's layout at two groups kept only +0.02 ns of
-  setup slack after global routing.
-- The flow repairs hold only up to global routing, and detailed routing
-  took about 0.15 ns of the margin away, so `HOLD_SLACK_MARGIN` is now
-  0.45 ns. The EoC buffer's layout on the RTL before its entry ring, re-run
-  with it, keeps +0.64 ns of hold at the slow corner and +0.30 ns at the
-  fast one, but its setup slack at the slow corner fell from +0.48 to
-  +0.12 ns. The other layouts of the table were made with a 0.2 ns margin
-  and have not been re-run.
-- The layouts of the table were taken on earlier commits. Their RTL differs
-  from the current RTL only in simulation-only assertion sections, except
-  for the EoC buffer (laid out before its entry ring replaced the prefetch)
-  and the column sequencer (laid out before its timeout compare learned to
-  cut an answer past a lowered `COL_TIMEOUT`). Neither has been laid out
-  again.
+  stops. The builder's layout at two groups keeps +0.58 ns on it with
+  extracted parasitics, but no layout covers the eight-group select, whose
+  pop count spans four more groups.
+- The EoC buffer's pop input has 1.4 ns, after 0.6 ns of the view and pop
+  loop moved to the view for the clock latency of its layout (1.06 ns at the
+  slow corner). `make unit-timing`, which has no clock latency, meets it only
+  after sizing, with +0.018 ns.
+- The SDC picks the payload bits of the EoC view (`o_ent`, `i_ent`) by their
+  offsets in the 100-bit `sby_entry_t`. A change of that struct's field
+  order must be carried into the SDC by hand, and no check ties the two.
 - Whole-block timing is before placement, with zero wire length and an
   ideal clock (no clock tree, no gating-cell delay), so placement will use
-  part of the +3.71 ns. The figure `make synth` prints before buffering is
+  part of the +3.78 ns. The figure `make synth` prints before buffering is
   not a timing result. The cell count depends on how ABC is split (535,256
-  cells flat, 245,037 one unit at a time).
+  cells flat, 243,834 one unit at a time).
 - Unit timing is before placement, without wire load or clock latency. It
   times the reset input only after sizing, when the reset is buffered. In
   layout a unit's own clock latency counts against its outputs.
@@ -305,11 +297,12 @@ or a weakness found, with its reason. No test is in
   latency report covers flops and SRAM macros only, so the power
   controller's gate delay (0.61 to 0.67 ns at the slow corner in the earlier
   sign-off) is no longer measured.
-- The SDC's output minimum delay (-0.2 ns) promises less than its input
-  minimum delay (0.5 ns) assumes, so every connection relies on 0.3 ns of
-  its two ports' own hold slack, and the skew allowance assumes each port
-  keeps 0.2 ns. `make pnr` fails only on negative hold, and some earlier
-  layouts show 0.15 to 0.20 ns of hold at the fast corner.
+- The minimum delays compose on every connection between units (driver
+  hold at least the receiver's input minimum plus 0.1 ns of skew), and
+  `make unit-timing` checks all 88 connections. The block's own inputs
+  assume 0.2 ns, so the matrix, the command source and the serializers must
+  hold their data 0.3 ns after the edge at our clock port. Nothing checks
+  that side, because there is no top-level layout.
 - The event builder's retire count moved 1.0 ns of its pair's budget from
   the trigger manager, because the builder's path from `i_ready` had only
   1.0 ns and showed +0.02 ns after clock tree synthesis in its layout. The
