@@ -197,8 +197,12 @@ under ``dv/formal`` and its task in the ``.sby`` file.
        layout of the ring showed 1.06 ns of clock latency in the EoC buffer,
        so the view now has 3.6 ns (5.0 ns for the payload fields), the pop
        input 1.4 ns, and the builder 7.9 and 10.1 ns.
-     - ``make unit-timing``: the view leaves the EoC buffer 1.56 ns after the
-       edge, and the pop reaches the ring's head with +0.39 ns
+     - ``make unit-timing`` (the pop reaches the ring's head with +0.018 ns
+       after sizing) and the EoC buffer's layout in ``make pnr``, where an
+       OpenSTA read of the final parasitics gives the view's ordering bits
+       +0.02 ns of their 3.6 ns, and the pop input
+       misses by 0.22 ns behind a hold delay cell (listed in the README's
+       known issues)
    * - 18
      - The select with the ITAGL compares and the pop count takes about
        5.0 ns of its 5.5 ns before placement. The old 2.5 ns path on the

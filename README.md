@@ -122,7 +122,7 @@ testbenches.
 | Test plan cover points | 384 of 384 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 32 of 32 tasks pass (10 unbounded proofs, 11 bounded at depth 4 to 16, 11 covers) | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 18.5 minutes on the 8 cores beside two layouts using 4 threads each (lint 8 s, elab 8 s, test 640 s, mutants 327 s, formal 109 s, coverage 18 s); 163 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 163 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 15.9 minutes on the 8 cores beside two layouts using 4 threads each and a power run (lint 9 s, elab 9 s, test 499 s, mutants 316 s, formal 98 s, coverage 22 s); 165 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 165 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 243,834 cells, 28,055 flops, 5.88 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 144,008 cells (23,505 and 120,503), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,691 buffers), before placement | +3.78 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.68 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
@@ -131,8 +131,8 @@ testbenches.
 | Connections through logic on both sides of a unit boundary | 41, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 88 connections, 84 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder and the builder's pop at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
-| Power, typical corner, before placement, 4,000-cycle window | 5.49 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.1 mW at 1e-3 (36.4, 8.56, 2.74), 100 % of 867,263 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets of `syn/constraint.sdc` | not passed: 13 of 14 units routed with no open net, no router DRC violation and no negative setup or hold slack at either corner (table below); the event builder at two groups did not finish detailed routing, and the EoC buffer with its entry ring and the changed column sequencer have not been laid out (see known issues) | every unit passes | `make pnr` |
+| Power, typical corner, before placement, 4,000-cycle window | 5.50 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.2 mW at 1e-3 (36.4, 8.58, 2.74), 100 % of 862,599 cell pins annotated from the VCD | reported | `make power` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: 11 of 14 units pass on the current RTL and SDC (the event builder at two column groups among them); the EoC buffer is routed with no router DRC violation but misses setup at the slow corner by 0.22 ns; the stream assembler and the trigger manager have no layout on the current SDC (table below, known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
 
@@ -159,36 +159,45 @@ used to hold six entries per group behind a five-way mux for every pop
 count. The earlier 535,256 cells came from one flat ABC mapping of the whole
 block, which duplicates far more logic than a mapping per unit.
 
-The layouts of `make pnr`, taken on earlier commits with the sign-off
-scripts of their time (extracted parasitics, propagated clocks, slacks in
-ns). The EoC buffer's row is its re-run at the 0.45 ns hold margin, on the
-RTL before its entry ring. The others were made at a 0.2 ns margin and
-signed off against the SDC before the budgets of the EoC buffer and the
-event builder moved for the entry ring:
+The layouts of `make pnr` (extracted parasitics, propagated clocks, slacks
+in ns). Each row gives the RTL commit it was laid out from, the SDC it was
+signed off against, by the first eight digits of the SDC's SHA-1 as
+`syn/pnr.sh` records them, and the hold margin of its repair. `4651a8d6` is
+the current `syn/constraint.sdc`, and `655ffa8` holds the current RTL:
 
-| unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time |
-|---|---|---|---|---|---|---|---|
-| stream assembler | 32,153 | 1,320 | +2.52 | +0.46 | +4.61 | +0.18 | 3 h 17 |
-| trigger manager | 14,518 | 870 | +0.19 | +0.40 | +1.24 | +0.20 | 1 h 28 |
-| EoC buffer, three SRAM macros | 14,565 | 980 | +0.12 | +0.64 | +1.93 | +0.30 | 1 h 03 |
-| ToT packer | 8,922 | 710 | +0.99 | +0.37 | +1.29 | +0.19 | 52 min |
-| hit-map encoder | 8,558 | 710 | +2.78 | +0.28 | +3.30 | +0.19 | 56 min |
-| column sequencer | 3,542 | 340 | +2.35 | +0.42 | +4.87 | +0.15 | 30 min |
-| registers | 3,517 | 330 | +0.15 | +0.33 | +1.34 | +0.16 | 16 min |
-| lane distributor | 1,246 | 180 | +0.64 | +0.28 | +0.85 | +0.20 | 14 min |
-| block splitter | 866 | 140 | +5.57 | +0.29 | +5.83 | +0.17 | 24 min |
-| lane framer | 774 | 160 | +0.50 | +0.27 | +0.80 | +0.20 | 7 min |
-| command decoder | 298 | 130 | +1.50 | +0.50 | +2.40 | +0.16 | 3 min |
-| power controller | 151 | 130 | +0.83 | +0.45 | +0.94 | +0.48 | 3 min |
-| skid buffer | 42 | 130 | +1.01 | +0.50 | +1.79 | +0.19 | 7 min |
+| unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time | RTL | SDC | hold margin | verdict |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| event builder, two column groups | 15,763 | 780 | +0.33 | +0.35 | +1.32 | +0.17 | 1 h 02 | 655ffa8 | 4651a8d6, laid out against 168b0cdc | 0.2 | pass |
+| EoC buffer, three SRAM macros | 21,672 | 1,070 | -0.22 | +0.64 | +0.81 | +0.15 | 1 h 46 | 655ffa8 | 4651a8d6, laid out against 76084b6c | 0.45 | FAIL |
+| ToT packer | 9,554 | 710 | +0.30 | +0.47 | +1.01 | +0.13 | 45 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
+| hit-map encoder | 9,227 | 710 | +2.18 | +0.46 | +3.04 | +0.11 | 43 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
+| column sequencer | 3,731 | 340 | +2.62 | +0.34 | +4.97 | +0.16 | 23 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
+| registers | 3,625 | 330 | +0.20 | +0.33 | +1.33 | +0.15 | 22 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
+| lane distributor | 1,347 | 180 | +0.42 | +0.33 | +0.77 | +0.10 | 11 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
+| block splitter | 927 | 140 | +4.36 | +0.24 | +5.32 | +0.19 | 7 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
+| lane framer | 893 | 160 | +0.46 | +0.34 | +0.79 | +0.11 | 8 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
+| command decoder | 312 | 130 | +0.75 | +0.34 | +2.07 | +0.18 | 2 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
+| power controller | 179 | 130 | +0.22 | +0.34 | +0.69 | +0.25 | 1 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
+| skid buffer | 43 | 130 | +1.00 | +0.26 | +1.79 | +0.20 | 1 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
+| stream assembler | 32,153 | 1,320 | +2.52 | +0.46 | +4.61 | +0.18 | 3 h 17 | earlier | 511585a6 | 0.2 | not on the current SDC |
+| trigger manager | 14,518 | 870 | +0.19 | +0.40 | +1.24 | +0.20 | 1 h 28 | earlier | earlier | 0.2 | not on the current SDC |
 
-Every unit in the table is routed with no unrouted net, no open net in the
-extracted parasitics and no router DRC violation. The EoC buffer's macros
-sit in a 40 um halo and join VDD!, VDDARRAY! and VSS! from Metal4 by Metal5
-stripes. The trigger manager and the stream assembler are laid out at 0.30 core
-utilization and 0.42 placement density, which removed their earlier router
-congestion. The cells are those of the routed layout with signal pins, so
-fill and tap cells are not counted.
+The event builder and the EoC buffer were laid out against earlier versions
+of the SDC of this RTL and signed off again against the current one with
+`syn/pnr.sh --signoff`, which changed only the EoC buffer's slow hold slack
+(+0.45 to +0.64 ns). The rows marked earlier come from layouts of an earlier
+commit, whose RTL differs from the current RTL only in simulation-only
+assertion sections, signed off against an SDC whose minimum delays did not
+compose (outputs held 0.2 ns, inputs assumed 0.5 ns). Their layouts are not
+kept, so they cannot be signed off again, and they were not laid out again.
+
+Every passing unit is routed with no unrouted net and no router DRC
+violation, and so is the EoC buffer. The EoC buffer's macros sit in a 40 um
+halo and join VDD!, VDDARRAY! and VSS! from Metal4 by Metal5 stripes. The
+trigger manager, the stream assembler and the event builder are laid out at
+0.30 core utilization and 0.42 placement density, which removed their
+router congestion. The cells are those of the routed layout with signal
+pins, so fill and tap cells are not counted.
 
 Timing composes as follows. Each unit is timed alone against one SDC, in
 which a port's budget is the time the unit's own logic may use on it. For
@@ -239,23 +248,29 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass. The stream assembler (40,237 cells at
-  synthesis in the flow) was laid out again on a sparser core (core utilization 0.30,
-  placement density 0.42, core side 1,320 um, 4 threads) and now passes
-  (table above), after 3 hours 17 minutes and nine router passes, which
-  ended with 31,627, 16,423, 14,901, 1,235, 45, 3, 2, 2 and 0 violations.
-  The event builder at two column groups (`event_builder_reduced`,
-  `NUM_GROUPS` 2) is 12,642 cells in the flow without its entry queues,
-  down from 42,356. Its first run stopped in clock tree synthesis, because
-  the hold repair at the 0.45 ns margin reached its buffer cap after 3,032
-  buffers. With 0.2 ns it took 398 hold buffers and showed +0.10 ns of setup
-  slack after clock tree synthesis and +0.02 ns after global routing, with
-  +0.20 ns of hold. Its first three router passes ended with 13,020, 7,613
-  and 6,642 violations, and it had not finished when these figures were
-  written. This was the second attempt at the builder's layout on this RTL. The EoC buffer with
-  its entry ring and the column sequencer with its timeout change have not
-  been laid out. Units of 3,500 to 15,000 cells routed in 30 minutes to
-  1.5 hours.
+- Layout. `make pnr` does not pass, so release 1.0 is not declared. The EoC
+  buffer with its entry ring misses setup at the slow corner by 0.22 ns, on
+  its pop input (`i_pop` to the ring's head). That run was made against an
+  SDC in which the pop input assumed a 0.2 ns minimum, so the hold repair
+  put a 0.64 ns delay cell behind `i_pop` on a path with 1.4 ns. The builder's
+  pop now holds 0.6 ns and the pop input assumes 0.5 ns, which needs no such
+  cell, but the layout was not run again. In the same layout the payload
+  bits of the view needed 5.03 ns of their 5.0 ns (a standalone OpenSTA read
+  of the final parasitics), after hold delay for the view's 0.6 ns hold at
+  the 0.45 ns margin, while the ordering bits kept +0.02 ns of their 3.6 ns.
+  This was the second attempt at the EoC buffer with its entry ring. The
+  first, on the earlier 3.0 ns view and 2.0 ns pop budgets, was stopped
+  after clock tree synthesis with the view at -0.40 ns. The best figure is
+  therefore -0.22 ns of setup at the slow corner, with no router DRC
+  violation and positive hold at both corners.
+- Layout coverage. The stream assembler (3 h 17 before) and the trigger
+  manager (1 h 28) were not laid out again on the current SDC, and their
+  earlier layouts are not kept for a new sign-off. The event
+  builder is laid out at two column groups. Its first router pass on the
+  sparser core ended with 10,799 violations, nearly all Metal2 spacing and
+  shorts while global routing showed no overflow, and its sixth pass with 0.
+  No layout covers the eight-group builder, whose select spans six more
+  groups.
 - The event builder and the eight EoC buffers are 144,008 cells in
   `make synth`, above the 140,000 aimed at for this change. The builder fell
   from 123,006 to 23,505 cells, but each EoC buffer grew by about 6,400
@@ -305,9 +320,8 @@ or a weakness found, with its reason. No test is in
   that side, because there is no top-level layout.
 - The event builder's retire count moved 1.0 ns of its pair's budget from
   the trigger manager, because the builder's path from `i_ready` had only
-  1.0 ns and showed +0.02 ns after clock tree synthesis in its layout. The
-  twelve earlier layouts were re-signed against the new SDC, with the same
-  slacks.
+  1.0 ns and showed +0.02 ns after clock tree synthesis in an earlier
+  layout.
 - `doc/timing.rst` lists `o_alloc_ptr`, `o_retire_ptr` and `o_cfg` with the
   connections, but `make unit-timing` finds no path through logic on both
   sides of them.
@@ -318,8 +332,6 @@ or a weakness found, with its reason. No test is in
 - The lane distributor forces the lanes' power-down from the reset input
   within the cycle, so `o_lane_pd` has a path from `i_rst_n` and a 4.0 ns
   budget.
-- `make synth`, `make netlist-sim` and `make power` were last run before the
-  column sequencer's timeout change, which touches only that unit.
 - `make netlist-sim` and `make power` run on the netlist before placement,
   with no clock tree and no timing, three tests and one power window of
   4,000 cycles on seed 1. The VCD time stamps are divided by 4 to the
