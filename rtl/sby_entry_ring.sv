@@ -22,6 +22,14 @@ module sby_entry_ring
   localparam int unsigned FILL_W = $clog2(ENTRIES + APPEND_MAX + 1);
   localparam int unsigned ENTRY_W = $bits(sby_entry_t);
   localparam logic [ENTRIES-1:0] FIRST_SLOT = ENTRIES'(1);
+  localparam int unsigned ORDER_POS = EOC_VIEW + EOC_VIEW;  // head + 0 to head + 7
+
+  // The fields of an entry that reach the builder's pop within the cycle
+  typedef struct packed {
+    itagl_t itag;
+    logic   flag_only;
+    logic   seg_end;
+  } order_t;
 
   // STATE
   // Both pointers are one-hot. A move is then a rotation, and the view mux
@@ -116,7 +124,82 @@ module sby_entry_ring
     ent_r <= ent_nxt;
   end
 
+  // REGISTERED VIEW
+  // The ordering fields and the valids of the view reach the builder's pop
+  // within the cycle, so they leave from flops. The ordering fields of the
+  // entries at head + 0 to head + 7 are formed from the slots as this cycle's
+  // appends leave them, and the late pop picks which four load the view, as
+  // it picks the head and the count. A clear or a reset puts the head on the
+  // first slot, so the view then loads the first slots. The flops thus always
+  // hold what the view mux of the head flops would show, valid or not.
+  order_t [ENTRIES-1:0] order_nxt;  // of every slot after the appends
+  order_t [ORDER_POS-1:0] order_pos;
+  order_t [POP_CHOICES-1:0][EOC_VIEW-1:0] order_step;
+  order_t [EOC_VIEW-1:0] order_first;
+  order_t [EOC_VIEW-1:0] view_order_r;
+  order_t [EOC_VIEW-1:0] view_order_nxt;
+  logic [POP_CHOICES-1:0][EOC_VIEW-1:0] valid_step;
+  logic [EOC_VIEW-1:0] view_valid_r;
+  logic [EOC_VIEW-1:0] view_valid_nxt;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      order_nxt[k].itag = ent_nxt[k].itag;
+      order_nxt[k].flag_only = ent_nxt[k].flag_only;
+      order_nxt[k].seg_end = ent_nxt[k].seg_end;
+    end
+    for (int i = 0; i < ORDER_POS; i++) begin
+      order_pos[i] = '0;
+      for (int k = 0; k < ENTRIES; k++) begin
+        order_pos[i] = order_pos[i] | (order_nxt[(k+i)%ENTRIES] & {$bits(order_t){head_r[k]}});
+      end
+    end
+    for (int j = 0; j < EOC_VIEW; j++) begin
+      order_first[j] = order_nxt[j%ENTRIES];
+    end
+
+    for (int p = 0; p < POP_CHOICES; p++) begin
+      for (int j = 0; j < EOC_VIEW; j++) begin
+        order_step[p][j] = order_pos[j+p];
+        valid_step[p][j] = COUNT_W'(j) < count_step[p];
+      end
+    end
+
+    view_order_nxt = order_step[0];
+    view_valid_nxt = valid_step[0];
+    for (int p = 1; p < POP_CHOICES; p++) begin
+      if (i_pop == POP_W'(p)) begin
+        view_order_nxt = order_step[p];
+        view_valid_nxt = valid_step[p];
+      end
+    end
+
+    if (i_clear) begin
+      view_order_nxt = order_first;
+      view_valid_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      view_valid_r <= '0;
+    end else begin
+      view_valid_r <= view_valid_nxt;
+    end
+  end
+
+  // The ordering fields follow the slots, which have no reset either
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      view_order_r <= order_first;
+    end else begin
+      view_order_r <= view_order_nxt;
+    end
+  end
+
   // VIEW
+  // The payload fields go only to the builder's beat registers, so they keep
+  // the 12:1 mux from the head flops.
   logic [EOC_VIEW-1:0][ENTRY_W-1:0] view;
 
   always_comb begin
@@ -126,9 +209,13 @@ module sby_entry_ring
         view[j] = view[j] | (ent_r[(k+j)%ENTRIES] & {ENTRY_W{head_r[k]}});
       end
       o_ent[j] = sby_entry_t'(view[j]);
-      o_ent_valid[j] = j < int'(count_r);
+      o_ent[j].itag = view_order_r[j].itag;
+      o_ent[j].flag_only = view_order_r[j].flag_only;
+      o_ent[j].seg_end = view_order_r[j].seg_end;
     end
   end
+
+  assign o_ent_valid = view_valid_r;
 
   assign o_count = count_r;
 
@@ -172,7 +259,22 @@ module sby_entry_ring
   a_idle_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!i_clear && (i_append_count == '0) && (i_pop == '0)) |->
-      (head_nxt == head_r) && (tail_nxt == tail_r) && (count_nxt == count_r) && (ent_nxt == ent_r));
+      (head_nxt == head_r) && (tail_nxt == tail_r) && (count_nxt == count_r) && (ent_nxt == ent_r) &&
+      (view_order_nxt == view_order_r) && (view_valid_nxt == view_valid_r));
+
+  // The view flops show what the view mux of the head flops shows
+  logic sva_view_regs_ok;
+
+  always_comb begin
+    sva_view_regs_ok = 1'b1;
+    for (int j = 0; j < EOC_VIEW; j++) begin
+      sva_view_regs_ok = sva_view_regs_ok && (o_ent[j] == sby_entry_t'(view[j])) &&
+          (o_ent_valid[j] == (j < int'(count_r)));
+    end
+  end
+
+  a_view_regs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_view_regs_ok);
 
   // Entries in arrival order, kept outside the ring, against which the view
   // and the count are compared

@@ -433,6 +433,35 @@ module sby_eoc_buffer
     end
   end
 
+  // EMPTY FLAG
+  // The flag reaches the builder's pop within the cycle, so it leaves a flop.
+  // Every store but the ring is taken from its next state. The ring's next
+  // count depends on the late pop, so whether the ring is left empty is
+  // formed for every pop count from the registered count and the append, and
+  // the pop picks one, as it does in the ring.
+  logic empty_r;
+  logic empty_nxt;
+  logic rest_empty_nxt;
+  logic [EOC_VIEW:0] ring_empty_step;
+  logic ring_empty_nxt;
+
+  assign rest_empty_nxt = (combine_count_nxt == '0) && !held_nxt && (queue_count_nxt == '0) &&
+      (sram_count_nxt == '0) && !rd_pending_nxt && !rd_row_valid_nxt;
+
+  always_comb begin
+    for (int p = 0; p <= EOC_VIEW; p++) begin
+      ring_empty_step[p] = (ROOM_W'(ring_count) + ROOM_W'(ring_append_count)) == ROOM_W'(p);
+    end
+    ring_empty_nxt = ring_empty_step[0];
+    for (int p = 1; p <= EOC_VIEW; p++) begin
+      if (i_pop == POP_W'(p)) begin
+        ring_empty_nxt = ring_empty_step[p];
+      end
+    end
+  end
+
+  assign empty_nxt = rest_empty_nxt && (i_clear || ring_empty_nxt);
+
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -453,6 +482,7 @@ module sby_eoc_buffer
       commit_r <= '0;
       overflow_r <= 1'b0;
       free_slots_r <= EOC_FREE_W'({USED_W'(REGION_ROWS), 1'b0});
+      empty_r <= 1'b1;
     end else begin
       combine_count_r <= combine_count_nxt;
       held_r <= held_nxt;
@@ -471,6 +501,7 @@ module sby_eoc_buffer
       commit_r <= commit_nxt;
       overflow_r <= overflow_nxt;
       free_slots_r <= free_slots_nxt;
+      empty_r <= empty_nxt;
     end
   end
 
@@ -485,8 +516,7 @@ module sby_eoc_buffer
   assign o_free_slots = free_slots_r;
 
   assign o_commit_ptr = commit_r;
-  assign o_empty = (combine_count_r == '0) && !held_r && (queue_count_r == '0) && sram_empty &&
-      rd_pipe_empty && (ring_count == '0);
+  assign o_empty = empty_r;
   assign o_overflow = overflow_r;
 
   // Every flop changes only on a write, a pop, a clear, a held row, a queue
@@ -636,7 +666,7 @@ module sby_eoc_buffer
         (rd_row_valid_nxt == rd_row_valid_r) && (rd_row_nxt == rd_row_r) &&
         !append && (i_pop == '0) &&
         (commit_nxt == commit_r) && (overflow_nxt == overflow_r) &&
-        (free_slots_nxt == free_slots_r) && !sram_cs;
+        (free_slots_nxt == free_slots_r) && (empty_nxt == empty_r) && !sram_cs;
   endproperty
   a_clock_request :
   assert property (p_clock_request);
@@ -646,6 +676,16 @@ module sby_eoc_buffer
   endproperty
   a_pop_clocked :
   assert property (p_pop_clocked);
+
+  // The empty flag against the stores it counts, as the output was before it
+  // was registered
+  property p_empty;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_empty == ((combine_count_r == '0) && !held_r && (queue_count_r == '0) && sram_empty &&
+        rd_pipe_empty && (ring_count == '0));
+  endproperty
+  a_empty :
+  assert property (p_empty);
 
   // Reference count over the current registers, as the output was before it
   // was registered

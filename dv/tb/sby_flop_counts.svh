@@ -10,14 +10,14 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
     214,  // SEQ 5
     214,  // SEQ 6
     214,  // SEQ 7
-    2042,  // EOC 0
-    2042,  // EOC 1
-    2042,  // EOC 2
-    2042,  // EOC 3
-    2042,  // EOC 4
-    2042,  // EOC 5
-    2042,  // EOC 6
-    2042,  // EOC 7
+    2062,  // EOC 0
+    2062,  // EOC 1
+    2062,  // EOC 2
+    2062,  // EOC 3
+    2062,  // EOC 4
+    2062,  // EOC 5
+    2062,  // EOC 6
+    2062,  // EOC 7
     2889,  // BUILDER
     3520,  // ENCODE
     4033,  // ASSEMBLER
@@ -34,4 +34,4 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 36;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 31573;
+localparam int unsigned SBY_TOTAL_FLOPS = 31733;

@@ -90,6 +90,7 @@ module fv_entry_ring
   logic pop_ok;
   logic watch_ok;
   logic count_ok;
+  logic view_regs_ok;
 
   always_comb begin
     pointers_ok = 1'b0;
@@ -141,6 +142,14 @@ module fv_entry_ring
     end
 
     count_ok = (held <= SEQ_W'(ENTRIES)) && (SEQ_W'(count) == held);
+
+    // The view's ordering fields and valids leave flops, which hold what the
+    // view mux of the head flops shows and the count's valid prefix
+    view_regs_ok = 1'b1;
+    for (int j = 0; j < EOC_VIEW; j++) begin
+      view_regs_ok = view_regs_ok && (ent[j] == sby_entry_t'(u_ring.view[j])) &&
+          (ent_valid[j] == (j < int'(count)));
+    end
   end
 
   // PROPERTIES
@@ -163,8 +172,9 @@ module fv_entry_ring
     assume property (@(posedge i_clk) i_append_ent[a].qrow == in_seq_r + SEQ_W'(a));
   end
 
-  // The slot invariants are proved by the prove task. The view task takes
-  // them as given, which keeps each induction within the time limit.
+  // The slot invariants and the view flops' match with the head's view mux
+  // are proved by the prove task. The view task takes them as given, which
+  // keeps each induction within the time limit.
 `ifdef FV_VIEW
   m_pointers :
   assume property (@(posedge i_clk) !i_rst_n || pointers_ok);
@@ -172,6 +182,8 @@ module fv_entry_ring
   assume property (@(posedge i_clk) !i_rst_n || order_ok);
   m_count :
   assume property (@(posedge i_clk) !i_rst_n || count_ok);
+  m_view_regs :
+  assume property (@(posedge i_clk) !i_rst_n || view_regs_ok);
   a_view :
   assert property (@(posedge i_clk) !i_rst_n || view_ok);
   a_pop :
@@ -185,6 +197,8 @@ module fv_entry_ring
   assert property (@(posedge i_clk) !i_rst_n || order_ok);
   a_count :
   assert property (@(posedge i_clk) !i_rst_n || count_ok);
+  a_view_regs :
+  assert property (@(posedge i_clk) !i_rst_n || view_regs_ok);
 `endif
 
   // COVERS
