@@ -31,21 +31,26 @@ set_output_delay -clock i_clk -min [expr {-$output_min_hold}] [all_outputs]
 # outputs of the triplicated registers keep 2.0 ns, since their voter takes about
 # 1 ns before placement. The minimum delays are set per port further down.
 #
-# The event builder's select reads the EoC views without a register and returns
-# its pop in the same cycle. The builder's o_pop gets 10.1 ns, so the compare of
-# the view ITAGLs with the head, the select and the pop count have 7.9 + 10.1 -
-# 12.5 = 5.5 ns from the view, while the EoC buffer has 3.6 ns for its view mux
-# and 1.4 ns for the pointer and count update behind its pop input. The
-# ordering fields of the entries (i_ent) get the budget of their valid bits,
-# because their ITAGLs and segment flags reach the pop. The empty flags keep the
-# same budget, which gives them the same 5.5 ns to the pop.
+# The event builder's select reads the EoC views and returns its pop in the
+# same cycle. The EoC buffer's entry ring registers the parts of its view that
+# reach the pop: the ordering fields of the entries (ITAGL, flag-only, segment
+# end), the valids and the empty flag leave flops, whose next state the late
+# pop picks as it picks the ring's head and count. They get 2.4 ns, and the
+# builder's view inputs get the 9.1 ns this frees. The builder's o_pop gets
+# 9.4 ns, so the compare of the view ITAGLs with the head, the select and the
+# pop count have 9.1 + 9.4 - 12.5 = 6.0 ns from the view, and the EoC buffer
+# has 2.1 ns behind its pop input for the five-way selects of the ring's head,
+# count and view flops and of the empty flag. The ordering fields of the
+# entries (i_ent) get the budget of their valid bits, because their ITAGLs and
+# segment flags reach the pop. The empty flags keep the same budget.
 #
 # In the EoC buffer's layout the clock reaches the ring's flops about 1.06 ns
 # after the unit's clock port at the slow corner (the SRAM macro sets a core
 # side near 1,100 um). That latency counts against the view and for the pop
-# input, so 0.6 ns of the loop moved from the pop input to the view. With the
-# earlier 3.0 and 2.0 ns the view missed by 0.40 ns after clock tree synthesis,
-# while the pop input had about 1.0 ns to spare.
+# input. The view's 2.4 ns leaves room for it, for the output wire and for the
+# hold delay of the view's 0.6 ns hold on bits that now leave a flop, while
+# the pop input gets the latency as credit. When the view mux still fed the
+# view, the view had 3.6 ns and the pop input 1.4 ns, and neither kept margin.
 set glue_allowance 0.5
 set port_budgets {
   sby_cmd_decoder {
@@ -53,12 +58,12 @@ set port_budgets {
     o_locked 3.0
   }
   sby_event_builder {
-    i_ent_valid 7.9
-    i_ent 7.9
-    i_eoc_empty 7.9
+    i_ent_valid 9.1
+    i_ent 9.1
+    i_eoc_empty 9.1
     i_tag_rd_tag 5.0
     i_ready 9.0
-    o_pop 10.1
+    o_pop 9.4
     o_retire_cnt 5.5
     o_hit_limit_trunc 7.0
     o_valid 4.0
@@ -88,10 +93,10 @@ set port_budgets {
     o_clk_req 10.5
   }
   sby_eoc_buffer {
-    i_pop 1.4
-    o_ent_valid 3.6
-    o_ent 3.6
-    o_empty 3.6
+    i_pop 2.1
+    o_ent_valid 2.4
+    o_ent 2.4
+    o_empty 2.4
     o_clk_req 10.5
   }
   sby_skid_buffer {
@@ -142,9 +147,11 @@ set port_budgets {
   }
 }
 
-# The EoC buffer shows its view through a 12:1 mux from the entry ring, whose
-# selects come from the one-hot head flops, so o_ent shares the budget of
-# o_ent_valid. Its pop input only moves the ring's head and count.
+# The ordering fields of the EoC buffer's o_ent leave flops like o_ent_valid,
+# so o_ent shares its budget, and its payload fields, which pass a 12:1 mux of
+# the entry ring's one-hot head flops, get their own pair below. Its pop input
+# only picks the next state of the ring's head, count and view flops and of
+# the empty flag.
 proc bus_ports {name} {
   set ports {}
   foreach port [get_ports -quiet ${name}*] {
@@ -173,21 +180,25 @@ dict for {name budget} $unit_budgets {
 
 # ENTRY PAYLOAD
 # Only the ordering fields of an entry (ITAGL, flag-only and segment end) reach
-# the builder's pop within the cycle. The payload fields (gcol, qrow, hit map
-# and ToT) go from the EoC view mux to the builder's beat registers, so they
-# get a pair of their own, and the view mux of the payload no longer has to
-# fit the ordering fields' 3.6 ns. The offsets follow sby_entry_t, 100 bits
-# with seg_end at bit 0, the payload at bits 1 to 91, flag_only at 92 and the
-# ITAGL at 93 to 99.
+# the builder's pop within the cycle, and they leave the EoC buffer's view
+# flops. The payload fields (gcol, qrow, hit map and ToT) go from the EoC view
+# mux of the head flops to the builder's beat registers, so they get a pair of
+# their own, and the view mux of the payload does not have to fit the
+# ordering fields' 2.4 ns. In the EoC buffer's last layout the payload needed
+# 5.03 ns of its 5.0 ns after the hold delay of the view's 0.6 ns hold, which
+# stays, while the builder used 2.1 ns of its 6.5 ns in make unit-timing, so
+# 0.5 ns moved to the EoC side. The offsets follow sby_entry_t, 100 bits with
+# seg_end at bit 0, the payload at bits 1 to 91, flag_only at 92 and the ITAGL
+# at 93 to 99.
 set entry_width 100
 set entry_payload_first 1
 set entry_payload_last 91
 set entry_payload_budgets {
   sby_eoc_buffer {
-    o_ent 5.0
+    o_ent 5.5
   }
   sby_event_builder {
-    i_ent 6.5
+    i_ent 6.0
   }
 }
 set unit_payload [expr {[dict exists $entry_payload_budgets $design] ? [dict get $entry_payload_budgets $design] : {}}]
@@ -214,12 +225,15 @@ dict for {name budget} $unit_payload {
 
 # MINIMUM DELAY PAIRS
 # On every connection the driver's hold time must cover the receiver's input
-# minimum plus the skew allowance. The EoC view leaves the entry ring's flops
-# through the 12:1 view mux, so it holds 0.6 ns and the event builder's view
-# inputs, about 400 bits per group, need no hold buffers below 0.5 ns. The
-# builder's pop follows the view through the select, so it holds 0.6 ns too.
-# The EoC buffer's pop input then needs no hold buffers on a path whose setup
-# has only 1.4 ns, where at 0.2 ns the repair left the ring's count at -0.11 ns.
+# minimum plus the skew allowance. The EoC view holds 0.6 ns, so the event
+# builder's view inputs, about 400 bits per group, need no hold buffers below
+# 0.5 ns. The builder's pop follows the view through the select, so it holds
+# 0.6 ns too. At the fast corner the builder's shortest path from the view to
+# the pop keeps only 0.004 ns over that hold with the view changing at 0.5 ns,
+# so a lower view minimum would put hold delay on the pop path, and the view's
+# ordering fields keep their 0.6 ns hold although they now leave flops. The EoC
+# buffer's pop input then needs no hold buffers behind it, where at 0.2 ns the
+# repair left the ring's count at -0.11 ns.
 set port_min_delays {
   sby_eoc_buffer {
     i_pop 0.5
