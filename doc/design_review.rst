@@ -195,10 +195,14 @@ under ``dv/formal`` and its task in the ``.sby`` file.
        got 3.0 ns and its pop input 2.0 ns, and the builder's inputs 8.5 ns
        and its pop output 9.5 ns, so the select keeps 5.5 ns. The first
        layout of the ring showed 1.06 ns of clock latency in the EoC buffer,
-       so the view now has 3.6 ns (5.0 ns for the payload fields), the pop
-       input 1.4 ns, and the builder 7.9 and 10.1 ns.
-     - ``make unit-timing`` (the pop reaches the ring's head with +0.018 ns
-       after sizing) and the EoC buffer's layout in ``make pnr``, where an
+       so the view had 3.6 ns (5.0 ns for the payload fields), the pop
+       input 1.4 ns, and the builder 7.9 and 10.1 ns. The view's ordering
+       fields, valids and empty flag now leave flops picked by the pop, so
+       the view has 2.4 ns (5.5 ns for the payload fields, which keep the
+       mux), the pop input 2.1 ns, and the builder 9.1 and 9.4 ns.
+     - ``make unit-timing`` (the pop reached the ring's head with +0.018 ns
+       after sizing, and reaches the registered empty flag with +0.274 ns
+       since the view is registered) and the EoC buffer's layout in ``make pnr``, where an
        OpenSTA read of the final parasitics gives the view's ordering bits
        +0.02 ns of their 3.6 ns, and the pop input
        misses by 0.22 ns behind a hold delay cell (listed in the README's

@@ -71,14 +71,24 @@ must be at least the receiver's input minimum plus the skew allowance.
      - 0.5 ns
      - 0.1 ns
 
-The EoC view leaves the entry ring's flops through the 12:1 view mux, so it
-can hold its data longer than an output driven straight from a flop. With the
-view holding 0.6 ns, the event builder's view inputs (about 400 bits per
-group) can assume 0.5 ns and need no hold buffers. The builder's pop follows
-the view through the select, so it holds 0.6 ns as well. In the EoC buffer's
-layout at the default pair, the hold repair could not add delay behind the pop
-input without breaking the setup of the same path (1.4 ns), and left the
-ring's count at -0.11 ns of hold.
+With the view holding 0.6 ns, the event builder's view inputs (about 400
+bits per group) can assume 0.5 ns and need no hold buffers. The builder's pop
+follows the view through the select, so it holds 0.6 ns as well. In the EoC
+buffer's layout at the default pair, the hold repair could not add delay
+behind the pop input without breaking the setup of the same path (then
+1.4 ns), and left the ring's count at -0.11 ns of hold.
+
+The view's ordering fields, valids and empty flag now leave flops (`Connections
+through logic on both sides`_), so they no longer hold their data through the
+view mux, and only the payload fields still do. The view's 0.6 ns hold was
+kept all the same. The builder's pop is the reason: in a standalone OpenSTA
+read of the builder's ``make unit-timing`` netlist with the fast-corner
+Liberty and an ideal clock, its shortest path from the view inputs to
+``o_pop`` keeps +0.004 ns over the pop's 0.6 ns hold with the view changing
+at 0.5 ns, and -0.196 ns with the view at 0.3 ns. A lower view minimum would
+therefore put hold delay on the select's path to the pop, which sets the
+builder's setup slack. The hold delay that the EoC buffer's layout may add
+behind its registered view bits is counted in their 2.4 ns.
 
 The flow's hold repair aims 0.2 ns above every check (``HOLD_SLACK_MARGIN``
 in ``syn/config.mk``), so the margin is counted once on each side of a
@@ -111,7 +121,7 @@ is registered when it reaches only flops. ``syn/port_budgets.py`` then walks the
 ``rtl/sby_top.sv`` and lists every connection that is combinational in both
 units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
 both and fails when a pair leaves less than the margin. For the current RTL it
-lists 41 connections, grouped below by budget.
+lists 39 connections, grouped below by budget.
 
 .. list-table::
    :header-rows: 1
@@ -155,20 +165,16 @@ lists 41 connections, grouped below by budget.
      - 7.5
    * - ``event_builder.o_pop``
      - ``eoc_buffer.i_pop``
-     - 10.1
-     - 1.4
-   * - ``eoc_buffer.o_ent_valid``, ``o_ent`` (ordering fields)
-     - ``event_builder.i_ent_valid``, ``i_ent``
-     - 3.6
-     - 7.9
+     - 9.4
+     - 2.1
+   * - ``eoc_buffer.o_ent`` (ordering fields)
+     - ``event_builder.i_ent``
+     - 2.4
+     - 9.1
    * - ``eoc_buffer.o_ent`` (payload fields)
      - ``event_builder.i_ent``
-     - 5.0
-     - 6.5
-   * - ``eoc_buffer.o_empty``
-     - ``event_builder.i_eoc_empty``
-     - 3.6
-     - 7.9
+     - 5.5
+     - 6.0
    * - ``cmd_decoder.o_reg_addr``, ``o_locked``
      - ``regs.i_addr``, ``i_cmd_locked``
      - 3.0
@@ -245,25 +251,51 @@ Units with a path from an input straight to an output (the skid-buffer
 ready chain, the pop from the EoC buffers through the event builder, every
 clock request) are constrained on that path to the sum of the two budgets
 less the period, so a chain of such units still fits in one period. For the
-pop, the EoC buffer's view has 3.6 ns (the entry ring's view mux), the event
-builder's path from ``i_ent_valid`` and ``i_ent`` to ``o_pop`` has
-7.9 + 10.1 - 12.5 = 5.5 ns for the head compare, the select and the pop count,
-and the buffer's pop input has 1.4 ns, because it only moves the ring's head
-and count. That leaves 2.0 ns for the two wires.
+pop, the EoC buffer's view leaves flops and has 2.4 ns, the event builder's
+path from ``i_ent_valid`` and ``i_ent`` to ``o_pop`` has
+9.1 + 9.4 - 12.5 = 6.0 ns for the head compare, the select and the pop count,
+and the buffer's pop input has 2.1 ns for the five-way selects that pick the
+next state of the ring's head, count and view flops and of the empty flag.
+That leaves 2.0 ns for the two wires. The EoC buffer's ``o_ent_valid`` and
+``o_empty`` leave flops as well, so they are registered connections and drop
+out of the list above, but they keep the 2.4 ns of the view and the builder's
+``i_ent_valid`` and ``i_eoc_empty`` the 9.1 ns of its view inputs, since they
+reach the pop like the ordering fields.
 
-The view and the pop input started at 3.0 and 2.0 ns. In the EoC buffer's
-first layout with its entry ring, the clock reached the ring's flops 1.06 ns
-after the unit's clock port at the slow corner, because the SRAM macro sets a
-core side near 1,100 um. That latency counts against the view and for the pop
+The view and the pop input started at 3.0 and 2.0 ns, with the entry ring's
+12:1 view mux between the head flops and the view. In the EoC buffer's first
+layout with its entry ring, the clock reached the ring's flops 1.06 ns after
+the unit's clock port at the slow corner, because the SRAM macro sets a core
+side near 1,100 um. That latency counts against the view and for the pop
 input, so the view missed by 0.40 ns after clock tree synthesis while the pop
 input had about 1.0 ns to spare, and 0.6 ns moved from the pop input to the
-view. ``make unit-timing`` has no clock latency, so it sees the pop input's
-1.4 ns without that credit.
+view. At 3.6, 5.5 and 1.4 ns (view, builder, pop input) neither side kept
+margin: after sizing in ``make unit-timing`` the builder had +0.001 ns on its
+view-to-pop path and the EoC buffer +0.018 ns on its pop input, and the EoC
+buffer's layout kept +0.02 ns on the view's ordering fields.
+
+The view's ordering fields, valids and empty flag now leave flops, whose next
+state the late pop picks (``doc/microarchitecture.rst``, EoC buffer), so the
+view mux is out of the loop. After sizing in ``make unit-timing`` the view mux
+took 1.54 ns of the ordering fields' 3.6 ns, while a registered view bit
+takes 0.27 ns. Of the 1.2 ns the view gave up, 0.5 ns went to the builder and
+0.7 ns to the pop input, which now also loads the view flops and the empty
+flag. The view keeps 2.4 ns rather than the 2.0 ns of a voted output,
+because in the EoC buffer's layout its clock latency (1.06 ns), its output
+wire and the hold delay for its 0.6 ns hold (`Minimum delays`_) come on top of
+the flop. ``make unit-timing`` has no clock latency, so it sees the pop
+input's 2.1 ns without the credit of that latency.
 
 Only the ordering fields of an entry (ITAGL, flag-only and segment end) reach
-the pop. The payload fields (gcol, qrow, hit map and ToT) pass the same view
-mux and go to the builder's beat registers, so they get their own pair, 5.0 ns
-in the EoC buffer and 6.5 ns in the builder. The SDC picks the payload bits of
+the pop. The payload fields (gcol, qrow, hit map and ToT) still pass the view
+mux of the head flops and go to the builder's beat registers, so they get
+their own pair, 5.5 ns in the EoC buffer and 6.0 ns in the builder. The pair
+was 5.0 and 6.5 ns until the EoC buffer's last layout, where the payload
+needed 5.03 ns of its 5.0 ns after the hold delay of the view's 0.6 ns hold
+(a standalone OpenSTA read of the final parasitics), while in
+``make unit-timing`` the builder's payload paths used 2.1 ns of their
+6.5 ns. The view's hold stays (`Minimum delays`_), so 0.5 ns of the pair
+moved to the EoC side. The SDC picks the payload bits of
 ``o_ent`` and ``i_ent`` by their offset in the 100-bit ``sby_entry_t``, so a
 change of that struct's field order must be carried into the SDC. The port
 budget check of ``make unit-timing`` counts each bus once, at the budget of
@@ -316,15 +348,15 @@ buffered and timed like any other input.
      - limiting path after sizing
      - instances added
    * - ``sby_event_builder``
-     - +0.001
-     - -0.751
+     - +0.236
+     - -0.251
      - ``i_ent`` (an ITAGL bit) to ``o_pop``
      - 2,026
    * - ``sby_eoc_buffer``
-     - +0.018
-     - -0.211
-     - ``i_pop`` to the entry ring's head
-     - 2,790
+     - +0.274
+     - +0.161
+     - ``i_pop`` to the registered empty flag
+     - 2,791
    * - ``sby_lane_distributor``
      - +0.394
      - +1.599
@@ -387,19 +419,31 @@ buffered and timed like any other input.
      - 36
 
 All 14 units meet 12.5 ns after sizing, and every connection in the list
-above leaves the margin. The EoC buffer's pop input has 1.4 ns since 0.6 ns
-of its loop moved to the view (`Connections through logic on both sides`_),
-and it meets that only after sizing, with +0.018 ns. In its layout the
-unit's clock latency adds about 1 ns to the pop input's time. The smallest slacks sit on ports with tight budgets
-rather than on paths inside a unit.
+above leaves the margin. The two sides of the view and pop loop were
+measured by ``./syn/unit_timing.sh sby_eoc_buffer sby_event_builder``, the
+two units of ``make unit-timing``, on the registered view and the budgets
+above. The EoC buffer's pop input has 2.1 ns
+(`Connections through logic on both sides`_) and keeps +0.274 ns after
+sizing, +0.161 ns before, on its path to the registered empty flag, whose
+ring term the pop picks after a compare of the ring's count and append. The
+repair only buffers the pop's fanout to the selects of the head, count, view
+and empty flops, and resizes nothing. The registered view keeps +2.13 ns of
+its 2.4 ns (0.27 ns from the clock), and the payload fields +3.57 ns of
+their 5.5 ns. In the buffer's layout the unit's clock latency adds about
+1 ns to the pop input's time and takes about as much from the view's. The
+smallest slacks sit on ports with tight budgets rather than on paths inside
+a unit.
 
-The event builder misses by 0.751 ns before sizing on its path from the view
-to the pop. The buffering alone brings it to -0.264 ns, and the timing repair
-then upsizes four gates and swaps the pins of ten to reach +0.001 ns. Note
-that the repair stops as soon as no endpoint fails, so this figure shows that
-sizing closes the path and says nothing about spare margin. Before the
-segment compare of the select's last-region flag was dropped, the ABC netlist
-showed +0.25 ns on the same path at the same depth of 23 cells. ABC neither
+With 6.0 ns, the event builder misses by 0.251 ns before sizing on its path
+from the view to the pop. Its RTL did not change with the registered view,
+so this is the same ABC netlist that missed by 0.751 ns at 5.5 ns. The
+buffering alone brings it to +0.236 ns, and the timing repair finds no
+failing endpoint and resizes nothing, so the figure is spare margin rather
+than the point where the repair stops. At 5.5 ns the buffering left
+-0.264 ns, and the repair upsized four gates and swapped the pins of ten to
+reach +0.001 ns. Before the segment compare of the select's last-region
+flag was dropped, the ABC netlist showed +0.25 ns on the same path at 5.5 ns,
+at the same depth of 23 cells. ABC neither
 sizes nor sees the late arrival of the view, so its mapping of the smaller
 logic came out 1.0 ns slower. All 23 cells on that path have the weakest
 drive, and eight of them are four-input NAND, NOR or OR gates.

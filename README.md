@@ -105,9 +105,9 @@ testbenches.
 | Payload utilization, four lanes, 1e-3, one cluster size at a time, binary tree | 89.2 % (size 1, phi) and 90.1 % (size 1, eta); along eta 94.0 to 96.8 % for sizes 2 to 10; along phi 98.3 to 98.4 % (sizes 2 to 10) | reported | `make test` (`top_utilization_single_sizes`) |
 | Column readout pace, 1e-3 random clusters, 8 windows of 32 triggers every 3 cycles | 13.40 cycles per event and group, against 15.29 for 3 + regions + columns with hits; no event more than 1 cycle over its own figure | each event within its figure + 2 cycles | `make test` (`top_readout_pace`) |
 | Encoder rate, four lanes, binary tree, ToT off, clusters of 2 to 10, builder backlog waiting | 2.96 regions per cycle along eta, 2.73 along phi (the output held the encoder in 31 % of the phi window) | at least 2.0 | `make test` (`top_encoder_rate`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 3.45 % of 31,573 flops | at most 15 % | `make test` (`top_power_low_occ`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes | 3.45 % of 31,573 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
-| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 35.5 % of 31,573 flops | none | `make test` (`top_power_high_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 3.44 % of 31,733 flops | at most 15 % | `make test` (`top_power_low_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes | 3.44 % of 31,733 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
+| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 35.5 % of 31,733 flops | none | `make test` (`top_power_high_occ`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-6 | tree smaller at all 4 points (40 events with hits per point) | tree never larger | `make test` (`top_tree_vs_plain_low_occ`) |
@@ -127,8 +127,8 @@ testbenches.
 | Event builder and the eight EoC buffers (without SRAM) | 144,008 cells (23,505 and 120,503), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,691 buffers), before placement | +3.78 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.68 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.001 ns (event builder, view to pop, where the repair stops at zero) and +0.018 ns (EoC buffer, pop to the ring's head, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next is the lane distributor at +0.39 ns (reset to lane power-down). Before sizing, with the reset cut, the event builder shows -0.751 ns and the EoC buffer -0.211 ns on the same paths, and the other 12 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
-| Connections through logic on both sides of a unit boundary | 41, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.236 ns (event builder, view to pop, met by the buffering alone) and +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next is the lane distributor at +0.39 ns (reset to lane power-down). Before sizing, with the reset cut, the event builder shows -0.251 ns and the EoC buffer +0.161 ns on the same paths, and the other 12 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
+| Connections through logic on both sides of a unit boundary | 39, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 88 connections, 84 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder and the builder's pop at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 5.50 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.2 mW at 1e-3 (36.4, 8.58, 2.74), 100 % of 862,599 cell pins annotated from the VCD | reported | `make power` |
@@ -280,15 +280,18 @@ or a weakness found, with its reason. No test is in
   ring entries, which put the SRAM round trip of the reduced formal buffer
   past the time limit of its deep tasks, so it was not kept.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
-  `i_ent` to `o_pop`) has 5.5 ns. In `make unit-timing` it shows -0.751 ns
-  on the ABC netlist and +0.001 ns after sizing, which is where the repair
-  stops. The builder's layout at two groups keeps +0.58 ns on it with
-  extracted parasitics, but no layout covers the eight-group select, whose
-  pop count spans four more groups.
-- The EoC buffer's pop input has 1.4 ns, after 0.6 ns of the view and pop
-  loop moved to the view for the clock latency of its layout (1.06 ns at the
-  slow corner). `make unit-timing`, which has no clock latency, meets it only
-  after sizing, with +0.018 ns.
+  `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
+  In `make unit-timing` it shows -0.251 ns on the ABC netlist and +0.236 ns
+  after buffering, with no gate resized. The builder's layout at two groups
+  kept +0.58 ns on it with extracted parasitics at the earlier 5.5 ns, but
+  no layout covers the eight-group select, whose pop count spans four more
+  groups.
+- The EoC buffer's pop input has 2.1 ns and its registered view 2.4 ns. The
+  view keeps room for the clock latency of the buffer's layout (1.06 ns at
+  the slow corner), its output wire and hold delay, but no layout has been
+  run on the registered view. `make unit-timing`, which has no clock
+  latency, shows +0.274 ns on the pop input (to the empty flag) after
+  sizing, and +2.13 ns on the view.
 - The SDC picks the payload bits of the EoC view (`o_ent`, `i_ent`) by their
   offsets in the 100-bit `sby_entry_t`. A change of that struct's field
   order must be carried into the SDC by hand, and no check ties the two.
