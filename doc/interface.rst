@@ -313,7 +313,9 @@ Each lane presents one 64-bit block and a sideband bit ``o_lane_ctrl``
 and ``i_lane_ready`` both high. The serializer raises ``i_lane_ready`` at most
 once every four cycles (1.28 Gb/s), and may hold it low longer. An active
 lane always presents a block, which is an idle block when it has no data or
-control block. An idle block is never counted in the deal.
+control block. An idle block is never counted in the deal. During a link
+test, pattern blocks take the place of idle blocks on the test lanes, as
+given under "Link test patterns".
 
 Lane count. ``LANES`` selects 1, 2 or 4 active lanes (lanes 0, 0 to 1, or 0
 to 3). Data blocks and register read-back blocks form one sequence, dealt in
@@ -364,6 +366,158 @@ The first byte of a control block gives its type. Unused bits are zero.
      - ``8'h03``
      - bits 6:0 the new format: bit 0 tree mode, bit 1 ToT enable, bit 2
        chip-ID enable, bits 4:3 chip ID, bits 6:5 lane code
+   * - test start
+     - ``8'h04``
+     - bits 18:16 the pattern code, bits 15:0 the fixed word, as under
+       "Link test patterns"
+
+Link test patterns
+------------------
+
+The lanes can carry a test pattern in place of the dealt sequence, so that
+the serializers, the links and the receivers can be checked without pixel
+data. ``LINK_TEST`` selects the pattern and ``LINK_WORD`` holds the word of
+the fixed-word pattern. Pattern blocks are data blocks on the sideband
+(``o_lane_ctrl`` low). A lane that carries a test sends one test-start
+control block, then pattern blocks without a gap, and a format marker when
+the test ends.
+
+Patterns. Each pattern block is 64 bits, sent bit 63 first like every block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 60
+
+   * - code
+     - pattern
+     - block
+   * - 0
+     - off
+     - no test
+   * - 1
+     - PRBS7
+     - x^7 + x^6 + 1
+   * - 2
+     - PRBS15
+     - x^15 + x^14 + 1
+   * - 3
+     - PRBS23
+     - x^23 + x^18 + 1
+   * - 4
+     - PRBS31
+     - x^31 + x^28 + 1
+   * - 5
+     - clock
+     - ``64'hAAAA_AAAA_AAAA_AAAA``, ones and zeros in turn, bit 63 a one
+   * - 6
+     - fixed word
+     - the word four times, bits 63:48, 47:32, 31:16 and 15:0
+   * - 7
+     - block counter
+     - the number of pattern blocks the lane has sent since its latest
+       test-start block, as a 64-bit binary number (0 in the first)
+
+A PRBS of polynomial x^n + x^m + 1 is the bit sequence b(0), b(1), ... with
+b(k) = b(k - n) XOR b(k - m), starting from b(-1) = ... = b(-n) = 1 (the
+seed is all ones). It is not inverted. The first pattern block after a
+test-start block carries b(0) in bit 63 and b(63) in bit 0, the next
+b(64) to b(127), and so on without a gap. The first PRBS7 block is
+``64'h020C_28F2_2CEA_7D0E`` and the second ``64'h24DA_DEC6_9773_2AFE``. The
+first PRBS31 block is ``64'h0000_000E_0000_00FC``.
+
+Every pattern starts again from its seed (and the counter from 0) after
+each test-start block.
+
+Test lanes. A test runs on the lanes that ``LANES`` selects in the cycle the
+test starts, not on the lane count of the stream in flight. The format in
+effect is the format of the blocks last dealt (after reset, the reset
+format). A lane of the format in effect that is not a test lane sends the
+blocks it holds and then idle blocks until the test ends. A test lane that
+was powered down leaves power-down for the test.
+
+Start. A test starts in the first cycle S in which ``LINK_TEST`` holds a
+code other than off, no test runs, and no format marker of a format change
+or of the end of a test is still to be queued on a lane of the format in
+effect. On an idle chip S is the first cycle in which the register holds
+the new code. No data or read-back block is dealt from cycle S until the
+test ends, even inside a stream. A powered-down test lane has ``o_lane_pd``
+low from cycle S + 1. Each test lane sends the blocks it already holds and
+then its test-start block, which carries the code and the word that the
+registers hold in cycle S. On an idle chip every test lane presents its
+test-start block in cycle S + 2. From the cycle after the serializer takes
+the test-start block, the lane presents a pattern block in every cycle until
+the next control block queued behind it (a new test-start block or its
+marker), and each presented block is held until it is taken. A control
+block already queued when the test-start block is taken follows it at once,
+with no pattern block between them.
+
+Change. In the first cycle C in which a test runs and ``LINK_TEST`` holds
+another code other than off, or a fixed-word test runs and ``LINK_WORD``
+holds another word, the test changes. Each test lane sends a new test-start
+block with the code and word held in cycle C, and then the new pattern from
+its seed. As at a stop, the lane's last pattern block of the old setting is
+the one it presents in the cycle in which the new test-start block is
+queued, the earliest being C + 1. A test-start block
+queued in cycle C or earlier is sent with the old setting and followed by
+the new one. A test-start block that had not yet been queued is replaced, so
+every lane sends one test-start block for the newest setting. The test lanes stay the
+same. A ``LINK_WORD`` write during a test of another pattern changes nothing
+until the next test-start block.
+
+Stop. A test stops in the first cycle T in which ``LINK_TEST`` holds off
+while a test runs. A test-start block that has not been queued by cycle T is
+not sent. Every lane of the format in effect and every test lane then sends
+one format marker carrying the format in effect, after the blocks it holds.
+A test lane's last pattern block is the one it presents in the cycle in
+which its marker is queued, the earliest being T + 1. On an idle chip every
+marker is queued in cycle T + 1, so a lane without a pattern presents it in
+cycle T + 2, and a test lane in the cycle after the serializer takes the
+pattern block that it presents in cycle T + 1. When every lane of the format
+in effect has queued its marker, the deal restarts at lane 0 with the format
+in effect, even inside a stream. A test lane outside the format in effect
+is powered down after its marker has been taken, and the deal never waits
+for it, so a stalled serializer on such a lane holds no data. Only a format
+change that brings the lane back into the deal waits for its marker. A lane
+that still owes a marker when another falls due on it sends one marker,
+with the newer format.
+
+A receiver rebuilds the dealt sequence across a test with one rule: on each
+lane, the blocks from a test-start block up to the next format marker are
+test blocks, a format marker on a lane outside its current format is
+skipped, and once every lane of its current format has shown a format
+marker, it takes the next dealt block from lane 0 with the marker's format.
+
+Bit-error injection. ``INJECT`` is an action, not a setting, and it reads as
+0. A ``LINK_TEST`` write with ``INJECT`` set that leaves the code unchanged,
+in a cycle A in which the register first holds the written value and a
+test of that code runs, sets a pending flag on every test lane at the end
+of cycle A. The first pattern block that the lane starts to present in cycle
+A + 1 or later has bit 63 inverted, and this clears the flag. A block that
+is already presented keeps its value. The pattern generator is not
+disturbed, so the following blocks are as without the flip. ``INJECT``
+writes that meet on a set flag make one flipped bit. A flag still set when
+the lane's marker is queued makes no flip. A write with ``INJECT`` set that
+changes the code is a pattern change, and ``INJECT`` is ignored. ``INJECT``
+outside a test does nothing.
+
+For one flip, a checker seeded at the test-start block sees one bit error,
+in bit 63 of the flipped block. A self-synchronizing PRBS checker, which
+predicts each bit from the n bits received before it, sees three errors in
+the flipped block, in bits 63, 63 - m and 63 - n (63, 57 and 56 for PRBS7,
+63, 49 and 48 for PRBS15, 63, 45 and 40 for PRBS23, and 63, 35 and 32 for
+PRBS31).
+
+Data during a test. Nothing is lost or reordered. Data and read-back blocks
+wait behind the stopped deal. Triggers are accepted until 64 are in flight
+and refused and counted after that. Register writes work as usual. Reads
+queue in the read-back queue of four and go out after the test, and a read
+that finds the queue full is dropped and counted, as at any time. The count
+of data blocks since the last read-back block is kept across the test. A
+``LANES`` write during a test changes nothing until the test ends, and then
+takes effect with the next stream as usual. A clear during a test empties
+the chip as usual, and its truncated events leave after the test. A reset
+ends the test, since ``LINK_TEST`` resets to off, and no marker is sent for
+it.
 
 Stream format
 -------------
@@ -459,8 +613,8 @@ Addresses are 8 bits and data 16 bits. Configuration registers are
 triplicated and voted. For a numeric register the whole 16-bit word written
 is compared with the legal range, and a value outside it stores the nearest
 legal value (0x0101 written to EVENTS_PER_STREAM stores 16, and any value
-above 2 written to LANES stores 2). Bits outside the fields of FORMAT and
-POWER are ignored. Read-back shows the stored value. Reads of an unmapped
+above 2 written to LANES stores 2). Bits outside the fields of FORMAT,
+POWER and LINK_TEST are ignored, and every 3-bit pattern code is legal. Read-back shows the stored value. Reads of an unmapped
 address return 0. Writes to an unmapped or read-only address are
 ignored. Counters are 16 bits, saturate at ``16'hFFFF`` and are cleared by a
 write of any value. The C header ``sw/sby_regs.h`` carries the same map.
@@ -514,6 +668,17 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
      - RW
      - [0] GATE_EN, clock gating on
      - 0x0001
+   * - 0x08
+     - LINK_TEST
+     - RW
+     - [2:0] PATTERN: 0 off, 1 PRBS7, 2 PRBS15, 3 PRBS23, 4 PRBS31, 5 clock,
+       6 fixed word, 7 block counter. [3] INJECT, an action that reads as 0
+     - 0x0000
+   * - 0x09
+     - LINK_WORD
+     - RW
+     - [15:0] word of the fixed-word pattern
+     - 0x0000
    * - 0x10
      - TRIG_ACCEPTED
      - counter
@@ -596,6 +761,8 @@ Timing of register access:
   waiting behind data) is compared with the new value. The count of data
   blocks since the last read-back block is kept across a SERVICE_PERIOD
   write.
+* LINK_TEST and LINK_WORD are acted on from the first cycle in which the
+  register holds the written value, as given under "Link test patterns".
 
 Events, streams and truncation
 ------------------------------
@@ -735,3 +902,32 @@ Where requests meet
        event
      - that part counts as sent before the clear, so the event leaves whole
        and without the marker
+   * - ``LINK_TEST`` start while the markers of a format change are still
+       to be queued
+     - the test starts in the first cycle after the last of them is queued,
+       on the lanes that ``LANES`` selects then, and the format in effect is
+       the new format, so every marker leaves before the test-start blocks
+   * - ``LINK_TEST`` start while the markers of a stopped test are still to
+       be queued on lanes of the format in effect
+     - the new test starts in the first cycle after the last of them is
+       queued
+   * - test stop while a test-start block has not been taken
+     - a test-start block already queued is sent and followed by the
+       marker with no pattern block between them, and one not yet queued is
+       not sent, so the lane sends its marker alone
+   * - pattern change or ``LINK_WORD`` write while a test-start block has
+       not been queued
+     - the lane sends one test-start block, for the newest setting
+   * - ``INJECT`` and a pattern change in one write
+     - the change is made and ``INJECT`` is ignored
+   * - ``INJECT`` while the flag is still set
+     - one flipped bit for both
+   * - ``INJECT`` in the cycle in which the serializer takes a pattern block
+     - the flip goes on the next block, which the lane starts to present in
+       the following cycle
+   * - ``LANES`` write during a test
+     - the test lanes stay, and the new count takes effect with the first
+       stream after the test
+   * - clear, register read or trigger during a test
+     - as at any other time, with every block that they produce sent after
+       the test

@@ -58,8 +58,25 @@ package sby_pkg;
   localparam logic [7:0] CTRL_IDLE = 8'h01;
   localparam logic [7:0] CTRL_READBACK = 8'h02;
   localparam logic [7:0] CTRL_FORMAT = 8'h03;
+  localparam logic [7:0] CTRL_TEST_START = 8'h04;
   localparam int unsigned READBACK_DEPTH = 4;
   localparam int unsigned SERDES_PERIOD = 4;
+
+  // LINK TEST PATTERNS
+  localparam int unsigned LINK_CODE_W = 3;
+  localparam int unsigned LINK_WORD_W = 16;
+  localparam logic [2:0] LINK_OFF = 3'd0;
+  localparam logic [2:0] LINK_PRBS7 = 3'd1;
+  localparam logic [2:0] LINK_PRBS15 = 3'd2;
+  localparam logic [2:0] LINK_PRBS23 = 3'd3;
+  localparam logic [2:0] LINK_PRBS31 = 3'd4;
+  localparam logic [2:0] LINK_CLOCK = 3'd5;
+  localparam logic [2:0] LINK_FIXED = 3'd6;
+  localparam logic [2:0] LINK_COUNTER = 3'd7;
+  localparam int unsigned LINK_INJECT_BIT = 3;  // LINK_TEST write action, reads as 0
+  localparam int unsigned PRBS_MAX_W = 31;
+  localparam int unsigned START_CODE_LSB = 16;  // start block bits 18:16 code, 15:0 word
+  localparam logic [BLOCK_W-1:0] LINK_CLOCK_BLOCK = {(BLOCK_W / 2) {2'b10}};
 
   // EOC BUFFER
   localparam int unsigned EOC_ROWS = 256;
@@ -87,6 +104,8 @@ package sby_pkg;
   localparam logic [7:0] REG_EOC_WATERMARK = 8'h05;
   localparam logic [7:0] REG_SERVICE_PERIOD = 8'h06;
   localparam logic [7:0] REG_POWER = 8'h07;
+  localparam logic [7:0] REG_LINK_TEST = 8'h08;
+  localparam logic [7:0] REG_LINK_WORD = 8'h09;
   localparam logic [7:0] REG_TRIG_ACCEPTED = 8'h10;
   localparam logic [7:0] REG_TRIG_REFUSED = 8'h11;
   localparam logic [7:0] REG_EOC_OVERFLOW = 8'h12;
@@ -109,6 +128,8 @@ package sby_pkg;
   localparam logic [15:0] RST_EOC_WATERMARK = 16'd192;
   localparam logic [15:0] RST_SERVICE_PERIOD = 16'd8;
   localparam logic [15:0] RST_POWER = 16'h0001;
+  localparam logic [15:0] RST_LINK_TEST = 16'h0000;
+  localparam logic [15:0] RST_LINK_WORD = 16'h0000;
   localparam int unsigned MIN_COL_TIMEOUT = 4;
 
   // CLOCK BRANCHES
@@ -144,6 +165,13 @@ package sby_pkg;
     logic [7:0] service_period;
     logic gate_en;
   } sby_cfg_t;
+
+  // Link test settings, apart from sby_cfg_t so that the units that take the
+  // whole configuration do not see them.
+  typedef struct packed {
+    logic [LINK_CODE_W-1:0] code;
+    logic [LINK_WORD_W-1:0] word;
+  } sby_link_cfg_t;
 
   // Sequencer to EoC buffer, at most one per cycle, never back-pressured.
   typedef struct packed {

@@ -10,6 +10,8 @@
 #define SBY_REG_EOC_WATERMARK     0x05u
 #define SBY_REG_SERVICE_PERIOD    0x06u
 #define SBY_REG_POWER             0x07u
+#define SBY_REG_LINK_TEST         0x08u
+#define SBY_REG_LINK_WORD         0x09u
 #define SBY_REG_TRIG_ACCEPTED     0x10u
 #define SBY_REG_TRIG_REFUSED      0x11u
 #define SBY_REG_EOC_OVERFLOW      0x12u
@@ -63,6 +65,22 @@
 #define SBY_POWER_GATE_EN_SHIFT 0u
 #define SBY_POWER_GATE_EN_MASK  0x0001u
 
+/* LINK_TEST fields and pattern codes */
+#define SBY_LINK_TEST_PATTERN_SHIFT 0u
+#define SBY_LINK_TEST_PATTERN_MASK  0x0007u
+#define SBY_LINK_TEST_INJECT_SHIFT  3u
+#define SBY_LINK_TEST_INJECT_MASK   0x0008u
+#define SBY_LINK_OFF                0u
+#define SBY_LINK_PRBS7              1u
+#define SBY_LINK_PRBS15             2u
+#define SBY_LINK_PRBS23             3u
+#define SBY_LINK_PRBS31             4u
+#define SBY_LINK_CLOCK              5u
+#define SBY_LINK_FIXED              6u
+#define SBY_LINK_COUNTER            7u
+#define SBY_LINK_WORD_SHIFT         0u
+#define SBY_LINK_WORD_MASK          0xFFFFu
+
 /* Status fields */
 #define SBY_IN_FLIGHT_SHIFT          0u
 #define SBY_IN_FLIGHT_MASK           0x007Fu
@@ -79,6 +97,8 @@
 #define SBY_RST_EOC_WATERMARK     192u
 #define SBY_RST_SERVICE_PERIOD    8u
 #define SBY_RST_POWER             0x0001u
+#define SBY_RST_LINK_TEST         0x0000u
+#define SBY_RST_LINK_WORD         0x0000u
 #define SBY_CHIP_ID_CODE          0x5B01u
 
 /* Control block types, bits 63:56 of a block with the control sideband set */
@@ -86,6 +106,7 @@
 #define SBY_CTRL_IDLE           0x01u
 #define SBY_CTRL_READBACK       0x02u
 #define SBY_CTRL_FORMAT         0x03u
+#define SBY_CTRL_TEST_START     0x04u
 #define SBY_READBACK_ADDR_SHIFT 48u
 #define SBY_READBACK_DATA_SHIFT 32u
 
@@ -97,6 +118,11 @@
 #define SBY_MARKER_CHIP_ID_MASK   0x18u
 #define SBY_MARKER_LANES_SHIFT    5u
 #define SBY_MARKER_LANES_MASK     0x60u
+
+/* Test-start block payload */
+#define SBY_TEST_START_CODE_SHIFT 16u
+#define SBY_TEST_START_CODE_MASK  0x7u
+#define SBY_TEST_START_WORD_MASK  0xFFFFu
 
 /* Command symbols */
 #define SBY_CMD_IDLE    0x6Au
