@@ -9,6 +9,8 @@ module sby_regs
     input  logic          [ REG_ADDR_W-1:0]                   i_addr,
     input  logic          [ REG_DATA_W-1:0]                   i_wdata,
     output sby_cfg_t                                          o_cfg,
+    output sby_link_cfg_t                                     o_link,
+    output logic                                              o_link_inject,
     input  logic                                              i_trig_accepted,
     input  logic                                              i_trig_refused,
     input  logic          [ NUM_GROUPS-1:0]                   i_eoc_overflow,
@@ -41,7 +43,9 @@ module sby_regs
   localparam int unsigned CFG_WATERMARK = 5;
   localparam int unsigned CFG_PERIOD = 6;
   localparam int unsigned CFG_POWER = 7;
-  localparam int unsigned NUM_CFG = 8;
+  localparam int unsigned CFG_LINK_TEST = 8;
+  localparam int unsigned CFG_LINK_WORD = 9;
+  localparam int unsigned NUM_CFG = 10;
 
   // Counters, in address order from REG_TRIG_ACCEPTED
   localparam int unsigned CNT_TRIG_ACCEPTED = 0;
@@ -66,6 +70,10 @@ module sby_regs
   logic [EOC_FREE_W-1:0] watermark_wd, watermark_q;
   logic [PERIOD_W-1:0] period_wd, period_q;
   logic power_wd, power_q;
+  logic [LINK_CODE_W-1:0] link_code_wd, link_code_q;
+  logic [LINK_WORD_W-1:0] link_word_wd, link_word_q;
+  logic link_inject_r;
+  logic link_inject_nxt;
 
   logic [NUM_CNT-1:0][CNT_W-1:0] cnt_r, cnt_nxt;
   logic [NUM_CNT-1:0][INC_W-1:0] cnt_inc;
@@ -101,11 +109,15 @@ module sby_regs
     cfg_we[CFG_WATERMARK] = i_wr && (i_addr == REG_EOC_WATERMARK);
     cfg_we[CFG_PERIOD] = i_wr && (i_addr == REG_SERVICE_PERIOD);
     cfg_we[CFG_POWER] = i_wr && (i_addr == REG_POWER);
+    cfg_we[CFG_LINK_TEST] = i_wr && (i_addr == REG_LINK_TEST);
+    cfg_we[CFG_LINK_WORD] = i_wr && (i_addr == REG_LINK_WORD);
 
     format_wd = i_wdata[FORMAT_W-1:0];
     lanes_wd = (i_wdata >= REG_DATA_W'(LANES_4)) ? LANES_4 : i_wdata[LANE_CODE_W-1:0];
     hit_limit_wd = i_wdata;
     power_wd = i_wdata[0];
+    link_code_wd = i_wdata[LINK_CODE_W-1:0];
+    link_word_wd = i_wdata[LINK_WORD_W-1:0];
 
     if (i_wdata < REG_DATA_W'(1)) begin
       eps_wd = EPS_W'(1);
@@ -235,6 +247,30 @@ module sby_regs
       .o_disagree(cfg_disagree[CFG_POWER])
   );
 
+  sby_tmr_reg #(
+      .WIDTH(LINK_CODE_W),
+      .RESET(LINK_CODE_W'(RST_LINK_TEST))
+  ) u_link_test (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_LINK_TEST]),
+      .i_wd      (link_code_wd),
+      .o_q       (link_code_q),
+      .o_disagree(cfg_disagree[CFG_LINK_TEST])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(LINK_WORD_W),
+      .RESET(LINK_WORD_W'(RST_LINK_WORD))
+  ) u_link_word (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_LINK_WORD]),
+      .i_wd      (link_word_wd),
+      .o_q       (link_word_q),
+      .o_disagree(cfg_disagree[CFG_LINK_WORD])
+  );
+
   always_comb begin
     o_cfg                   = '0;
     o_cfg.fmt               = sby_fmt_t'({lanes_q, format_q});
@@ -245,6 +281,25 @@ module sby_regs
     o_cfg.service_period    = period_q;
     o_cfg.gate_en           = power_q;
   end
+
+  assign o_link.code = link_code_q;
+  assign o_link.word = link_word_q;
+
+  // INJECTION STROBE
+  // INJECT is an action and is not stored. It counts only on a write that
+  // keeps a running code, and is high in the first cycle of the written value.
+  assign link_inject_nxt = cfg_we[CFG_LINK_TEST] && i_wdata[LINK_INJECT_BIT] &&
+      (link_code_wd == link_code_q) && (link_code_q != LINK_OFF);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_inject_r <= 1'b0;
+    end else begin
+      link_inject_r <= link_inject_nxt;
+    end
+  end
+
+  assign o_link_inject = link_inject_r;
 
   // STATUS EVENT REGISTERS
   // Events are registered before they are counted, because the SEU count and
@@ -332,6 +387,8 @@ module sby_regs
       REG_EOC_WATERMARK:     rd_data = REG_DATA_W'(watermark_q);
       REG_SERVICE_PERIOD:    rd_data = REG_DATA_W'(period_q);
       REG_POWER:             rd_data = REG_DATA_W'(power_q);
+      REG_LINK_TEST:         rd_data = REG_DATA_W'(link_code_q);
+      REG_LINK_WORD:         rd_data = link_word_q;
       REG_TRIG_ACCEPTED:     rd_data = cnt_r[CNT_TRIG_ACCEPTED];
       REG_TRIG_REFUSED:      rd_data = cnt_r[CNT_TRIG_REFUSED];
       REG_EOC_OVERFLOW:      rd_data = cnt_r[CNT_EOC_OVERFLOW];
@@ -373,7 +430,7 @@ module sby_regs
     end
   end
 
-  assign o_clk_req = i_wr || i_rd || rb_valid_r || event_in || inc_any;
+  assign o_clk_req = i_wr || i_rd || rb_valid_r || link_inject_r || event_in || inc_any;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -390,6 +447,10 @@ module sby_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cnt_inc[CNT_COL_TIMEOUTS] <= INC_W'(NUM_GROUPS * CCOL_PER_GROUP) &&
         cnt_inc[CNT_COL_ERRORS] <= INC_W'(2 * NUM_GROUPS * CCOL_PER_GROUP));
+  a_inject_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link_inject |=> !o_link_inject);
+  a_inject_not_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link_inject |-> o_link.code != LINK_OFF);
   a_format_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lanes_q != 2'd3 && eps_q >= EPS_W'(1) && eps_q <= EPS_W'(MAX_EPS) &&
@@ -397,7 +458,8 @@ module sby_regs
         period_q != '0);
   a_gated_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_clk_req |-> cnt_nxt == cnt_r && cfg_we == '0 && cfg_disagree == '0);
+    !o_clk_req |-> cnt_nxt == cnt_r && cfg_we == '0 && cfg_disagree == '0 &&
+        link_inject_nxt == link_inject_r);
 `endif
 
 endmodule
