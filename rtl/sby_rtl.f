@@ -21,6 +21,7 @@ rtl/sby_tot_packer.sv
 rtl/sby_stream_assembler.sv
 rtl/sby_block_splitter.sv
 rtl/sby_lane_distributor.sv
+rtl/sby_link_pattern.sv
 rtl/sby_lane_framer.sv
 rtl/sby_power_ctrl.sv
 rtl/sby_skid_buffer.sv
