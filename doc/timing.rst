@@ -102,7 +102,7 @@ a worst hold slack of +0.10 ns, so the other units keep 0.2 ns.
 in ``rtl/sby_top.sv``, with or without logic on either side. A clock request
 that passes the OR of a shared branch is checked from the unit that drives
 it. ``make unit-timing`` fails when a connection breaks the rule. For the
-current RTL it checks 88 connections, 84 of them at the default pair and the
+current RTL it checks 92 connections, 88 of them at the default pair and the
 three view connections and the pop at 0.6 and 0.5 ns, and every one holds.
 
 The ports of ``sby_top`` lie outside that check. The block's own inputs
@@ -121,7 +121,7 @@ is registered when it reaches only flops. ``syn/port_budgets.py`` then walks the
 ``rtl/sby_top.sv`` and lists every connection that is combinational in both
 units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
 both and fails when a pair leaves less than the margin. For the current RTL it
-lists 39 connections, grouped below by budget.
+lists 40 connections, grouped below by budget.
 
 .. list-table::
    :header-rows: 1
@@ -200,6 +200,10 @@ lists 39 connections, grouped below by budget.
      - 2.0
    * - ``lane_distributor.o_fr_valid``, ``o_fr_data``, ``o_fr_ctrl``
      - ``lane_framer.i_valid``, ``i_data``, ``i_ctrl``
+     - 8.5
+     - 3.0
+   * - ``lane_distributor.o_fr_inject``
+     - ``lane_framer.i_inject``
      - 8.5
      - 3.0
    * - ``lane_framer.o_ready``
@@ -358,25 +362,25 @@ buffered and timed like any other input.
      - ``i_pop`` to the registered empty flag
      - 2,791
    * - ``sby_lane_distributor``
-     - +0.394
-     - +1.599
+     - +0.522
+     - +1.564
      - ``i_rst_n`` to ``o_lane_pd``
-     - 67
+     - 145
+   * - ``sby_regs``
+     - +0.535
+     - +0.535
+     - ``i_trig_accepted`` to ``o_clk_req``
+     - 159
    * - ``sby_power_ctrl``
      - +0.576
      - +0.574
      - ``i_req`` to the enable of a clock gate
      - 6
-   * - ``sby_regs``
-     - +0.699
-     - +0.699
-     - ``i_trig_accepted`` to ``o_clk_req``
-     - 157
    * - ``sby_lane_framer``
-     - +0.817
-     - +0.817
+     - +0.732
+     - +0.565
      - ``i_valid`` to ``o_clk_req``
-     - 49
+     - 231
    * - ``sby_skid_buffer``
      - +1.161
      - +1.161

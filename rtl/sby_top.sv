@@ -63,6 +63,8 @@ module sby_top
 
   // CONFIGURATION AND READ-BACK
   sby_cfg_t cfg;
+  sby_link_cfg_t link;
+  logic link_inject;
   logic rb_valid;
   sby_readback_t rb;
   logic rb_full;
@@ -119,6 +121,7 @@ module sby_top
   logic [NUM_LANES-1:0] fr_ready;
   logic [NUM_LANES-1:0] fr_empty;
   logic [NUM_LANES-1:0] lane_pd;
+  logic [NUM_LANES-1:0] fr_inject;
 
   // COMMAND DECODER
   sby_cmd_decoder u_cmd_decoder (
@@ -166,6 +169,8 @@ module sby_top
     .i_addr            (reg_addr),
     .i_wdata           (reg_wdata),
     .o_cfg             (cfg),
+    .o_link            (link),
+    .o_link_inject     (link_inject),
     .i_trig_accepted   (trig_accepted),
     .i_trig_refused    (trig_refused),
     .i_eoc_overflow    (eoc_overflow),
@@ -395,6 +400,9 @@ module sby_top
     .i_clk            (gclk[BR_DISTRIB]),
     .i_rst_n          (i_rst_n),
     .i_service_period (cfg.service_period),
+    .i_lane_code      (cfg.fmt.lane_code),
+    .i_link           (link),
+    .i_link_inject    (link_inject),
     .i_valid          (dist_in_valid),
     .i_block          (dist_in_block),
     .o_ready          (dist_in_ready),
@@ -407,6 +415,7 @@ module sby_top
     .i_fr_ready       (fr_ready),
     .i_fr_empty       (fr_empty),
     .o_lane_pd        (lane_pd),
+    .o_fr_inject      (fr_inject),
     .o_clk_req        (dist_clk_req)
   );
 
@@ -425,6 +434,7 @@ module sby_top
       .o_lane_data  (o_lane_data[l]),
       .o_lane_ctrl  (o_lane_ctrl[l]),
       .i_lane_ready (i_lane_ready[l]),
+      .i_inject     (fr_inject[l]),
       .o_clk_req    (clk_req[BR_FRAMER+l])
     );
   end

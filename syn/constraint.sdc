@@ -87,6 +87,7 @@ set port_budgets {
     i_cmd_locked 8.5
     i_rb_full 8.5
     o_cfg 2.0
+    o_link 2.0
     o_clk_req 10.5
   }
   sby_col_seq {
@@ -130,6 +131,7 @@ set port_budgets {
     o_fr_valid 8.5
     o_fr_data 8.5
     o_fr_ctrl 8.5
+    o_fr_inject 8.5
     o_lane_pd 4.0
     o_clk_req 10.0
   }
@@ -138,6 +140,7 @@ set port_budgets {
     i_data 3.0
     i_ctrl 3.0
     i_pd 7.5
+    i_inject 3.0
     o_ready 4.5
     o_empty 3.0
     o_clk_req 10.5

@@ -22,16 +22,16 @@ localparam int unsigned SBY_BRANCH_FLOPS[27] = '{
     3520,  // ENCODE
     4033,  // ASSEMBLER
     232,  // SPLITTER
-    284,  // DISTRIB
-    132,  // FRAMER 0
-    132,  // FRAMER 1
-    132,  // FRAMER 2
-    132,  // FRAMER 3
+    339,  // DISTRIB
+    203,  // FRAMER 0
+    203,  // FRAMER 1
+    203,  // FRAMER 2
+    203,  // FRAMER 3
     1594,  // TRIG_TABLE
-    409  // REGS
+    467  // REGS
 };
 
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 36;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 31733;
+localparam int unsigned SBY_TOTAL_FLOPS = 32130;
