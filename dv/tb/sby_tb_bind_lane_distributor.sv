@@ -8,6 +8,9 @@ bind sby_top fv_lane_distributor_check u_lane_distributor_check (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_service_period(cfg.service_period),
+    .i_lane_code     (cfg.fmt.lane_code),
+    .i_link          (link),
+    .i_link_inject   (link_inject),
     .i_valid         (dist_in_valid),
     .i_block         (dist_in_block),
     .i_ready         (dist_in_ready),
@@ -20,6 +23,7 @@ bind sby_top fv_lane_distributor_check u_lane_distributor_check (
     .i_fr_ready      (fr_ready),
     .i_fr_empty      (fr_empty),
     .i_lane_pd       (lane_pd),
+    .i_fr_inject     (fr_inject),
     .i_lane_valid    (o_lane_valid),
     .i_lane_data     (o_lane_data),
     .i_lane_ctrl     (o_lane_ctrl),
@@ -35,6 +39,18 @@ bind sby_top fv_lane_distributor_check u_lane_distributor_check (
       g_lane[2].u_lane_framer.entry_r,
       g_lane[1].u_lane_framer.entry_r,
       g_lane[0].u_lane_framer.entry_r
+    }),
+    .i_framer_test   ({
+      g_lane[3].u_lane_framer.test_r,
+      g_lane[2].u_lane_framer.test_r,
+      g_lane[1].u_lane_framer.test_r,
+      g_lane[0].u_lane_framer.test_r
+    }),
+    .i_framer_shown  ({
+      g_lane[3].u_lane_framer.shown_r,
+      g_lane[2].u_lane_framer.shown_r,
+      g_lane[1].u_lane_framer.shown_r,
+      g_lane[0].u_lane_framer.shown_r
     }),
     .i_index_a       ('0),
     .i_index_b       ('0)

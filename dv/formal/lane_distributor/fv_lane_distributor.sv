@@ -7,6 +7,9 @@ module fv_lane_distributor
     input logic                                   i_clk,
     input logic                                   i_rst_n,
     input logic          [           7:0]         i_service_period,
+    input logic          [ LANE_CODE_W-1:0]         i_lane_code,
+    input sby_link_cfg_t                          i_link,
+    input logic                                   i_link_inject,
     input logic                                   i_valid,
     input sby_block_t                             i_block,  // data replaced by the sequence
     input logic                                   i_rb_valid,
@@ -27,6 +30,7 @@ module fv_lane_distributor
   logic [NUM_LANES-1:0] fr_ready;
   logic [NUM_LANES-1:0] fr_empty;
   logic [NUM_LANES-1:0] lane_pd;
+  logic [NUM_LANES-1:0] fr_inject;
   logic distrib_clk_req;
   logic [NUM_LANES-1:0] lane_valid;
   logic [NUM_LANES-1:0][BLOCK_W-1:0] lane_data;
@@ -38,6 +42,9 @@ module fv_lane_distributor
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_service_period(i_service_period),
+      .i_lane_code     (i_lane_code),
+      .i_link          (i_link),
+      .i_link_inject   (i_link_inject),
       .i_valid         (i_valid),
       .i_block         (block),
       .o_ready         (ready),
@@ -47,6 +54,7 @@ module fv_lane_distributor
       .o_fr_valid      (fr_valid),
       .o_fr_data       (fr_data),
       .o_fr_ctrl       (fr_ctrl),
+      .o_fr_inject     (fr_inject),
       .i_fr_ready      (fr_ready),
       .i_fr_empty      (fr_empty),
       .o_lane_pd       (lane_pd),
@@ -67,6 +75,7 @@ module fv_lane_distributor
         .o_lane_data (lane_data[l]),
         .o_lane_ctrl (lane_ctrl[l]),
         .i_lane_ready(i_lane_ready[l]),
+        .i_inject    (fr_inject[l]),
         .o_clk_req   (framer_clk_req[l])
     );
   end
@@ -107,9 +116,13 @@ module fv_lane_distributor
   // FRAMER STORAGE
   logic [NUM_LANES-1:0][1:0] framer_count;
   logic [NUM_LANES-1:0][1:0][BLOCK_W:0] framer_entry;
+  logic [NUM_LANES-1:0] framer_test;
+  logic [NUM_LANES-1:0] framer_shown;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_peek
     assign framer_count[l] = g_lane[l].u_framer.count_r;
+    assign framer_test[l]  = g_lane[l].u_framer.test_r;
+    assign framer_shown[l] = g_lane[l].u_framer.shown_r;
     for (genvar e = 0; e < 2; e++) begin : g_entry
       assign framer_entry[l][e] = g_lane[l].u_framer.entry_r[e];
     end
@@ -122,6 +135,9 @@ module fv_lane_distributor
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_service_period(i_service_period),
+      .i_lane_code     (i_lane_code),
+      .i_link          (i_link),
+      .i_link_inject   (i_link_inject),
       .i_valid         (i_valid),
       .i_block         (block),
       .i_ready         (ready),
@@ -134,12 +150,15 @@ module fv_lane_distributor
       .i_fr_ready      (fr_ready),
       .i_fr_empty      (fr_empty),
       .i_lane_pd       (lane_pd),
+      .i_fr_inject     (fr_inject),
       .i_lane_valid    (lane_valid),
       .i_lane_data     (lane_data),
       .i_lane_ctrl     (lane_ctrl),
       .i_lane_ready    (i_lane_ready),
       .i_framer_count  (framer_count),
       .i_framer_entry  (framer_entry),
+      .i_framer_test   (framer_test),
+      .i_framer_shown  (framer_shown),
       .i_index_a       (i_index_a),
       .i_index_b       (i_index_b)
   );

@@ -8,6 +8,10 @@ module fv_lane_distributor_check
     input logic                                          i_clk,
     input logic                                          i_rst_n,
     input logic                    [7:0]                 i_service_period,
+    // LINK TEST REGISTERS
+    input logic          [LANE_CODE_W-1:0]               i_lane_code,
+    input sby_link_cfg_t                                 i_link,
+    input logic                                          i_link_inject,
     // DISTRIBUTOR PORTS
     input logic                                          i_valid,
     input sby_block_t                                    i_block,
@@ -21,6 +25,7 @@ module fv_lane_distributor_check
     input logic          [NUM_LANES-1:0]                 i_fr_ready,
     input logic          [NUM_LANES-1:0]                 i_fr_empty,
     input logic          [NUM_LANES-1:0]                 i_lane_pd,
+    input logic          [NUM_LANES-1:0]                 i_fr_inject,
     // FRAMERS
     input logic          [NUM_LANES-1:0]                 i_lane_valid,
     input logic          [NUM_LANES-1:0][BLOCK_W-1:0]    i_lane_data,
@@ -28,6 +33,8 @@ module fv_lane_distributor_check
     input logic          [NUM_LANES-1:0]                 i_lane_ready,
     input logic          [NUM_LANES-1:0][1:0]            i_framer_count,
     input logic          [NUM_LANES-1:0][1:0][BLOCK_W:0] i_framer_entry,  // data and ctrl, entry 0 is the head
+    input logic          [NUM_LANES-1:0]                 i_framer_test,
+    input logic          [NUM_LANES-1:0]                 i_framer_shown,
     // TRACKED BLOCKS
     input logic              [SEQ_W-1:0]                 i_index_a,  // formal only, below i_index_b
     input logic              [SEQ_W-1:0]                 i_index_b  // formal only
@@ -36,11 +43,14 @@ module fv_lane_distributor_check
   localparam int unsigned LANE_W = $clog2(NUM_LANES);
   localparam int unsigned COUNT_W = LANE_W + 1;
   localparam int unsigned FMT_W = $bits(sby_fmt_t);
+  localparam int unsigned LINK_W = $bits(sby_link_cfg_t);
   localparam int unsigned CTRL_TYPE_W = 8;
   localparam int unsigned OCC_W = 3;
   localparam int unsigned SERVICE_W = 8;
   localparam int unsigned RB_W = REG_ADDR_W + REG_DATA_W;
   localparam int unsigned CHANGE_BOUND = 5;  // ready cycles from a new format to the new deal
+  localparam int unsigned STOP_BOUND = 1;  // ready cycles from a test stop to the restart
+  localparam int unsigned START_BOUND = 1;  // ready cycles from a start or change to its start blocks
   localparam int unsigned WAIT_W = 3;
   localparam sby_fmt_t RESET_FMT = '{
       lane_code: LANES_1,
@@ -51,6 +61,12 @@ module fv_lane_distributor_check
   };
   localparam logic [BLOCK_W-1:0] IDLE_BLOCK = {CTRL_IDLE, (BLOCK_W - CTRL_TYPE_W)'(0)};
 
+  // Kinds of the blocks that a framer holds
+  localparam logic [1:0] KIND_DATA = 2'd0;
+  localparam logic [1:0] KIND_READBACK = 2'd1;
+  localparam logic [1:0] KIND_MARKER = 2'd2;
+  localparam logic [1:0] KIND_START = 2'd3;
+
   function automatic logic [COUNT_W-1:0] lane_count(input logic [LANE_CODE_W-1:0] code);
     case (code)
       LANES_1: lane_count = COUNT_W'(1);
@@ -59,62 +75,159 @@ module fv_lane_distributor_check
     endcase
   endfunction
 
+  function automatic logic [NUM_LANES-1:0] lane_mask(input logic [LANE_CODE_W-1:0] code);
+    lane_mask = NUM_LANES'((1 << lane_count(code)) - 1);
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] marker_block(input sby_fmt_t fmt);
+    marker_block = {CTRL_FORMAT, (BLOCK_W - CTRL_TYPE_W - FMT_W)'(0), fmt};
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] start_block(input sby_link_cfg_t link);
+    start_block = {CTRL_TEST_START, (BLOCK_W - CTRL_TYPE_W - LINK_W)'(0), link};
+  endfunction
+
+  function automatic logic entry_kind_ok(input logic [BLOCK_W:0] entry, input logic [1:0] kind);
+    case (kind)
+      KIND_DATA: entry_kind_ok = !entry[0];
+      KIND_READBACK: entry_kind_ok = entry[0] && (entry[BLOCK_W-:CTRL_TYPE_W] == CTRL_READBACK);
+      KIND_MARKER: entry_kind_ok = entry[0] && (entry[BLOCK_W-:CTRL_TYPE_W] == CTRL_FORMAT);
+      default: entry_kind_ok = entry[0] && (entry[BLOCK_W-:CTRL_TYPE_W] == CTRL_TEST_START);
+    endcase
+  endfunction
+
   // INTERFACE EVENTS
   logic accept;
   logic rb_push;
   logic [NUM_LANES-1:0] push;
-  logic [NUM_LANES-1:0] pop;
-  logic [NUM_LANES-1:0] xfer;
-  logic [NUM_LANES-1:0] lane_idle_block;
-  logic [CTRL_TYPE_W-1:0] push_type;
-  logic marker_push;
+  logic [NUM_LANES-1:0][CTRL_TYPE_W-1:0] push_type;
+  logic [NUM_LANES-1:0] push_data;
+  logic [NUM_LANES-1:0] push_rb;
+  logic [NUM_LANES-1:0] push_marker;
+  logic [NUM_LANES-1:0] push_start;
+  logic [NUM_LANES-1:0][1:0] push_kind;
+  logic [NUM_LANES-1:0] deal_mask;
   logic rb_deal;
   logic data_deal;
   logic deal;
   logic [LANE_W-1:0] deal_lane;
-  sby_fmt_t marker_fmt;
+  logic [BLOCK_W-1:0] deal_data;
 
   assign accept = i_valid && i_ready;
   assign rb_push = i_rb_valid && !i_rb_full;
   assign push = i_fr_valid & i_fr_ready;
-  assign push_type = i_fr_data[0][BLOCK_W-1-:CTRL_TYPE_W];
-  assign marker_push = (push != '0) && i_fr_ctrl[0] && (push_type == CTRL_FORMAT);
-  assign rb_deal = (push != '0) && i_fr_ctrl[0] && (push_type == CTRL_READBACK);
-  assign data_deal = (push != '0) && !i_fr_ctrl[0];
-  assign deal = rb_deal || data_deal;
-  assign marker_fmt = sby_fmt_t'(i_fr_data[0][FMT_W-1:0]);
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_push
+    assign push_type[l] = i_fr_data[l][BLOCK_W-1-:CTRL_TYPE_W];
+    assign push_data[l] = push[l] && !i_fr_ctrl[l];
+    assign push_rb[l] = push[l] && i_fr_ctrl[l] && (push_type[l] == CTRL_READBACK);
+    assign push_marker[l] = push[l] && i_fr_ctrl[l] && (push_type[l] == CTRL_FORMAT);
+    assign push_start[l] = push[l] && i_fr_ctrl[l] && (push_type[l] == CTRL_TEST_START);
+    assign push_kind[l] = !i_fr_ctrl[l] ? KIND_DATA : (push_type[l] == CTRL_READBACK) ?
+        KIND_READBACK : (push_type[l] == CTRL_FORMAT) ? KIND_MARKER : KIND_START;
+  end
+
+  assign deal_mask = push_data | push_rb;
+  assign rb_deal = (push_rb != '0);
+  assign data_deal = (push_data != '0);
+  assign deal = (deal_mask != '0);
+  assign deal_data = i_fr_data[deal_lane];
 
   always_comb begin
     deal_lane = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (push[l]) begin
+      if (deal_mask[l]) begin
         deal_lane = LANE_W'(l);
       end
     end
   end
 
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_xfer
+  // LANE QUEUES
+  // Each framer is followed as a queue of block kinds. A lane in test mode,
+  // from taking a test-start block to taking a marker, shows a pattern block
+  // while its queue is empty and holds a shown pattern block until it is
+  // taken. Otherwise it shows its head, or an idle block when it holds none.
+  // Only a taken head is a pop, never a pattern block.
+  logic [NUM_LANES-1:0][OCC_W-1:0] occ_r;
+  logic [NUM_LANES-1:0][1:0][1:0] kind_r;  // entry 0 is the head
+  logic [NUM_LANES-1:0][1:0][1:0] kind_nxt;
+  logic [NUM_LANES-1:0] mode_r;
+  logic [NUM_LANES-1:0] held_r;
+  logic [NUM_LANES-1:0][BLOCK_W-1:0] held_data_r;
+  logic [NUM_LANES-1:0] xfer;
+  logic [NUM_LANES-1:0] pop;
+  logic [NUM_LANES-1:0] pattern_out;
+  logic [NUM_LANES-1:0] shows_pattern;
+  logic [NUM_LANES-1:0] shows_head;
+  logic [NUM_LANES-1:0] head_ok;
+  logic [NUM_LANES-1:0] idle_ok;
+  logic [NUM_LANES-1:0] pattern_held_ok;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    logic [CTRL_TYPE_W-1:0] lane_type;
+
+    assign lane_type = i_lane_data[l][BLOCK_W-1-:CTRL_TYPE_W];
     assign xfer[l] = i_lane_valid[l] && i_lane_ready[l];
-    assign lane_idle_block[l] = i_lane_ctrl[l] && (i_lane_data[l] == IDLE_BLOCK);
-    assign pop[l] = xfer[l] && !lane_idle_block[l];
+    assign shows_pattern[l] = mode_r[l] && (held_r[l] || occ_r[l] == '0);
+    assign shows_head[l] = (occ_r[l] != '0) && !shows_pattern[l];
+    assign pop[l] = xfer[l] && shows_head[l];
+    assign pattern_out[l] = xfer[l] && shows_pattern[l];
+    assign idle_ok[l] = i_lane_ctrl[l] && (i_lane_data[l] == IDLE_BLOCK);
+    assign pattern_held_ok[l] = !i_lane_ctrl[l] && (!held_r[l] || i_lane_data[l] == held_data_r[l]);
+
+    always_comb begin
+      case (kind_r[l][0])
+        KIND_DATA: head_ok[l] = !i_lane_ctrl[l];
+        KIND_READBACK: head_ok[l] = i_lane_ctrl[l] && (lane_type == CTRL_READBACK);
+        KIND_MARKER: head_ok[l] = i_lane_ctrl[l] && (lane_type == CTRL_FORMAT);
+        default: head_ok[l] = i_lane_ctrl[l] && (lane_type == CTRL_TEST_START);
+      endcase
+    end
   end
 
-  // LANE OCCUPANCY
-  logic [NUM_LANES-1:0][OCC_W-1:0] occ_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      occ_r <= '0;
-    end else begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        occ_r[l] <= occ_r[l] + OCC_W'(push[l]) - OCC_W'(pop[l]);
+  always_comb begin
+    logic [OCC_W-1:0] slot;
+    kind_nxt = kind_r;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (pop[l]) begin
+        kind_nxt[l][0] = kind_r[l][1];
+      end
+      slot = occ_r[l] - OCC_W'(pop[l]);
+      if (push[l] && slot < OCC_W'(2)) begin
+        kind_nxt[l][slot[0]] = push_kind[l];
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_r  <= '0;
+      mode_r <= '0;
+      held_r <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        occ_r[l]  <= occ_r[l] + OCC_W'(push[l]) - OCC_W'(pop[l]);
+        held_r[l] <= i_lane_valid[l] && shows_pattern[l] && !i_lane_ready[l];
+        if (pop[l] && kind_r[l][0] == KIND_START) begin
+          mode_r[l] <= 1'b1;
+        end else if (pop[l] && kind_r[l][0] == KIND_MARKER) begin
+          mode_r[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Kinds and held data need no reset, since occ_r and held_r qualify them.
+  always_ff @(posedge i_clk) begin
+    kind_r      <= kind_nxt;
+    held_data_r <= i_lane_data;
+  end
+
   // DEAL MODEL
-  // A marker opens a format change. The first dealt block after the markers
-  // restarts the deal at lane 0 with the marker's lane count.
+  // A format change begins when the first block of a stream of another
+  // format is next to go, and its markers follow. The first dealt block after
+  // the markers restarts the deal at lane 0 with the new lane count, and so
+  // does the first dealt block after a link test.
   sby_fmt_t fmt_r;
   sby_fmt_t new_fmt_r;
   logic change_r;
@@ -131,14 +244,143 @@ module fv_lane_distributor_check
   logic [SEQ_W-1:0] rb_pending_r;
   logic [SERVICE_W-1:0] service_r;
   sby_fmt_t stream_fmt_r;
+  logic rb_owed;
+  logic change_begin;
+
+  // LINK TEST MODEL
+  // A test runs from its start S to its stop T. Each test lane owes a
+  // test-start block from S + 1 and whenever the setting changes, and every
+  // lane of the format in effect and every test lane owe a marker from
+  // T + 1. A lane that still owes a marker of an earlier test sends it
+  // before anything else. The deal stays stopped from S until the lanes of
+  // the format in effect have their markers.
+  logic testing_r;
+  logic [NUM_LANES-1:0] test_lanes_r;
+  sby_link_cfg_t setting_r;  // code and word of the newest test-start block
+  logic [NUM_LANES-1:0] start_owed_r;
+  logic [NUM_LANES-1:0] start_owed_nxt;
+  logic [NUM_LANES-1:0] stop_owed_r;
+  logic [NUM_LANES-1:0] stop_owed_nxt;
+  sby_fmt_t [NUM_LANES-1:0] stop_fmt_r;
+  logic [NUM_LANES-1:0] halt_lanes_r;  // lanes of the format in effect at the stop
+  logic restart_r;  // deal stopped by a test, next block to lane 0
+  logic code_on;
+  logic [NUM_LANES-1:0] select_mask;
+  logic new_stream_waits;
+  logic markers_owed;
+  logic start_now;
+  logic change_now;
+  logic stop_now;
+  logic halted;
+  logic [NUM_LANES-1:0] start_new;
+  logic [NUM_LANES-1:0] change_lanes;
+  logic change_marker;
+  sby_link_cfg_t link_r;
+  logic inject_write;
 
   assign count = lane_count(fmt_r.lane_code);
-  assign old_mask = NUM_LANES'((1 << count) - 1);
-  assign expect_lane = change_r ? '0 : next_lane_r;
+  assign old_mask = lane_mask(fmt_r.lane_code);
+  assign expect_lane = (change_r || restart_r) ? '0 : next_lane_r;
   assign expect_fmt = change_r ? new_fmt_r : fmt_r;
   assign expect_count = lane_count(expect_fmt.lane_code);
   assign lane_after = COUNT_W'(expect_lane) + COUNT_W'(1);
 
+  assign code_on = (i_link.code != LINK_OFF);
+  assign select_mask = lane_mask(i_lane_code);
+  assign new_stream_waits = i_valid && i_block.first && (i_block.fmt != expect_fmt);
+  assign markers_owed = (change_r && marker_seen_r != old_mask) ||
+      ((stop_owed_r & lane_mask(expect_fmt.lane_code)) != '0);
+  assign start_now = !testing_r && code_on && !markers_owed;
+  assign change_now = testing_r && code_on && ((i_link.code != setting_r.code) ||
+      (setting_r.code == LINK_FIXED && i_link.word != setting_r.word));
+  assign stop_now = testing_r && !code_on;
+  assign halted = start_now || testing_r || ((stop_owed_r & halt_lanes_r) != '0);
+  assign rb_owed = (rb_pending_r != '0) && (service_r >= i_service_period);
+  assign change_begin = !change_r && new_stream_waits && !rb_owed && !halted;
+
+  // The strobe comes with a LINK_TEST write that keeps a code other than off,
+  // and the write changes no other register.
+  assign inject_write = !i_link_inject || (code_on && i_link == link_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_r <= '{code: LINK_CODE_W'(RST_LINK_TEST), word: LINK_WORD_W'(RST_LINK_WORD)};
+    end else begin
+      link_r <= i_link;
+    end
+  end
+
+  // A marker to a lane that owes one for a test is that test's marker, any
+  // other belongs to a format change.
+  assign change_lanes = push_marker & ~stop_owed_r;
+  assign change_marker = (change_lanes != '0);
+
+  // A start block pushed in the cycle of a change may carry either setting,
+  // and the lane owes one for the new setting unless it carried that.
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_start
+    assign start_new[l] = push_start[l] && change_now && (i_fr_data[l] == start_block(i_link));
+  end
+
+  always_comb begin
+    start_owed_nxt = start_owed_r & ~push_start;
+    stop_owed_nxt  = stop_owed_r & ~push_marker;
+    if (change_now) begin
+      start_owed_nxt = test_lanes_r & ~start_new;
+    end
+    if (stop_now) begin
+      start_owed_nxt = '0;
+      stop_owed_nxt  = stop_owed_nxt | old_mask | test_lanes_r;
+    end
+    if (start_now) begin
+      start_owed_nxt = select_mask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      testing_r    <= 1'b0;
+      test_lanes_r <= '0;
+      setting_r    <= '0;
+      start_owed_r <= '0;
+      stop_owed_r  <= '0;
+      halt_lanes_r <= '0;
+      restart_r    <= 1'b0;
+    end else begin
+      start_owed_r <= start_owed_nxt;
+      stop_owed_r  <= stop_owed_nxt;
+      if (start_now) begin
+        testing_r    <= 1'b1;
+        test_lanes_r <= select_mask;
+        setting_r    <= i_link;
+        restart_r    <= 1'b1;
+      end
+      if (change_now) begin
+        setting_r <= i_link;
+      end
+      if (stop_now) begin
+        testing_r    <= 1'b0;
+        halt_lanes_r <= old_mask;
+      end
+      if (deal) begin
+        restart_r <= 1'b0;
+      end
+    end
+  end
+
+  // A lane that still owes the marker of an earlier test when another test
+  // stops sends one marker, which carries the newer format if the lane is
+  // one of the newer test's lanes or of its format.
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (stop_now && (old_mask[l] || test_lanes_r[l])) begin
+        stop_fmt_r[l] <= fmt_r;
+      end
+    end
+  end
+
+  // DEAL UPDATE
+  // A test that starts after the markers of a change puts the new format in
+  // effect, so its markers carry it and the deal after it uses it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fmt_r         <= RESET_FMT;
@@ -152,10 +394,18 @@ module fv_lane_distributor_check
       service_r     <= '0;
       stream_fmt_r  <= RESET_FMT;
     end else begin
-      if (marker_push) begin
+      if (change_begin) begin
         change_r      <= 1'b1;
-        new_fmt_r     <= marker_fmt;
-        marker_seen_r <= marker_seen_r | push;
+        new_fmt_r     <= i_block.fmt;
+        marker_seen_r <= '0;
+      end
+      if (change_marker) begin
+        marker_seen_r <= marker_seen_r | change_lanes;
+      end
+      if (start_now && change_r) begin
+        fmt_r         <= new_fmt_r;
+        change_r      <= 1'b0;
+        marker_seen_r <= '0;
       end
       if (deal) begin
         fmt_r         <= expect_fmt;
@@ -279,7 +529,7 @@ module fv_lane_distributor_check
 
   for (genvar t = 0; t < 2; t++) begin : g_track
     for (genvar l = 0; l < NUM_LANES; l++) begin : g_out
-      assign seen_out[t][l] = xfer[l] && !i_lane_ctrl[l] && (i_lane_data[l] == tag[t]);
+      assign seen_out[t][l] = pop[l] && !i_lane_ctrl[l] && (i_lane_data[l] == tag[t]);
     end
 
     always_ff @(posedge i_clk) begin
@@ -312,7 +562,7 @@ module fv_lane_distributor_check
     // nothing is ahead must be it.
     always_comb begin
       track_ok[t] = 1'b1;
-      if (enter[t] && !(data_deal && i_fr_data[0] == i_block.data)) begin
+      if (enter[t] && !(data_deal && deal_data == i_block.data)) begin
         track_ok[t] = 1'b0;
       end
 `ifdef FORMAL
@@ -330,6 +580,28 @@ module fv_lane_distributor_check
     end
   end
 
+  // LANE LEMMAS
+  // The lane queue model matches the framer's count, test mode, shown
+  // pattern and block kinds.
+  logic lane_lemma_ok;
+
+  always_comb begin
+    lane_lemma_ok = 1'b1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (OCC_W'(i_framer_count[l]) != occ_r[l] || occ_r[l] > OCC_W'(2)) begin
+        lane_lemma_ok = 1'b0;
+      end
+      if (i_framer_test[l] != mode_r[l] || i_framer_shown[l] != shows_pattern[l]) begin
+        lane_lemma_ok = 1'b0;
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (OCC_W'(e) < occ_r[l] && !entry_kind_ok(i_framer_entry[l][e], kind_r[l][e])) begin
+          lane_lemma_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   // TRACKING LEMMAS
   // These tie the tracked positions to the framer storage, so that the
   // induction only starts from states that reset can reach. The parts that
@@ -337,12 +609,7 @@ module fv_lane_distributor_check
   logic lemma_ok;
 
   always_comb begin
-    lemma_ok = 1'b1;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (OCC_W'(i_framer_count[l]) != occ_r[l] || occ_r[l] > OCC_W'(2)) begin
-        lemma_ok = 1'b0;
-      end
-    end
+    lemma_ok = lane_lemma_ok;
     for (int t = 0; t < 2; t++) begin
       if (left_r[t] && !entered_r[t]) begin
         lemma_ok = 1'b0;
@@ -383,72 +650,185 @@ module fv_lane_distributor_check
   logic pair_ok;
   logic idle_ready_ok;
   logic change_progress_ok;
+  logic test_start_ok;
+  logic test_patterns_ok;
+  logic test_halt_ok;
+  logic test_restart_ok;
+  logic inject_ok;
+  logic inject_every_ok;
+  logic stop_progress_ok;
+  logic start_progress_ok;
 
-  assign accept_pushes = !accept || (data_deal && i_fr_data[0] == i_block.data);
+  assign accept_pushes = !accept || (data_deal && deal_data == i_block.data);
 
-  assign deal_ok = !deal || ((push & (push - NUM_LANES'(1))) == '0 && deal_lane == expect_lane &&
-      (!change_r || marker_seen_r == old_mask) && (!data_deal || i_block.fmt == expect_fmt) &&
-      (!data_deal || accept));
+  assign deal_ok = !deal || ((deal_mask & (deal_mask - NUM_LANES'(1))) == '0 &&
+      deal_lane == expect_lane && (!change_r || marker_seen_r == old_mask) &&
+      (!data_deal || i_block.fmt == expect_fmt) && (!data_deal || accept));
 
-  assign marker_ok = !marker_push || (((push & ~old_mask) == '0) && ((push & marker_seen_r) == '0)
-      && (!change_r || marker_fmt == new_fmt_r) && (marker_fmt != fmt_r) && !deal &&
-      (i_fr_data[0][BLOCK_W-CTRL_TYPE_W-1:FMT_W] == '0));
+  // A change marker goes once to every old lane, with the new format.
+  always_comb begin
+    marker_ok = !(change_marker && deal);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (push_marker[l] && stop_owed_r[l] && i_fr_data[l] != marker_block(stop_fmt_r[l])) begin
+        marker_ok = 1'b0;
+      end
+      if (change_lanes[l] && (!change_r || !old_mask[l] || marker_seen_r[l] ||
+          i_fr_data[l] != marker_block(new_fmt_r))) begin
+        marker_ok = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
-    occupancy_ok = (i_fr_valid & ~i_fr_ready) == '0;
+    occupancy_ok = ((i_fr_valid & ~i_fr_ready) == '0) &&
+        ((push & ~(push_data | push_rb | push_marker | push_start)) == '0);
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (occ_r[l] > OCC_W'(2) || i_fr_empty[l] != (occ_r[l] == '0)) begin
+      if (occ_r[l] > OCC_W'(2) || i_fr_empty[l] != (occ_r[l] == '0 && !mode_r[l])) begin
         occupancy_ok = 1'b0;
       end
-      if (i_lane_valid[l] && (lane_idle_block[l] != (occ_r[l] == '0))) begin
+      if (i_lane_valid[l] && shows_head[l] && !head_ok[l]) begin
         occupancy_ok = 1'b0;
       end
-      if (push[l] && (i_lane_pd[l] || i_fr_data[l] != i_fr_data[0] ||
-          i_fr_ctrl[l] != i_fr_ctrl[0])) begin
+      if (push[l] && i_lane_pd[l]) begin
         occupancy_ok = 1'b0;
       end
     end
   end
 
+  // Test lanes stay powered from S + 1, and every lane until it has sent
+  // the marker that it owes.
   assign power_ok = ((i_lane_valid & i_lane_pd) == '0) && ((i_lane_valid | i_lane_pd) == '1) &&
-      ((i_lane_pd & ~i_fr_empty) == '0);
+      ((i_lane_pd & ~i_fr_empty) == '0) &&
+      ((i_lane_pd & ((testing_r ? test_lanes_r : '0) | stop_owed_r | mode_r)) == '0);
 
   assign readback_ok = (rb_pending_r <= SEQ_W'(READBACK_DEPTH)) &&
       (i_rb_full == (rb_pending_r == SEQ_W'(READBACK_DEPTH))) && (!rb_deal || (rb_pending_r != '0
-      && i_fr_data[0][BLOCK_W-CTRL_TYPE_W-1-:RB_W] == rb_expect &&
+      && deal_data[BLOCK_W-CTRL_TYPE_W-1-:RB_W] == rb_expect &&
       (!i_valid || service_r >= i_service_period)));
+
+  // LINK TEST CHECKS
+  // A start block goes only to a test lane that owes one and no marker, with
+  // the newest setting. A lane that is not in test mode and holds nothing
+  // shows an idle block, so no pattern block comes before the start block
+  // or after the marker.
+  always_comb begin
+    test_start_ok = 1'b1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (push_start[l] && !(testing_r && start_owed_r[l] && !stop_owed_r[l] &&
+          (i_fr_data[l] == start_block(setting_r) || start_new[l]))) begin
+        test_start_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    test_patterns_ok = 1'b1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (i_lane_valid[l] && !shows_head[l] &&
+          !(shows_pattern[l] ? pattern_held_ok[l] : idle_ok[l])) begin
+        test_patterns_ok = 1'b0;
+      end
+    end
+  end
+
+  assign test_halt_ok = !deal || (!start_now && !testing_r);
+
+  assign test_restart_ok = !deal || (((stop_owed_r & halt_lanes_r) == '0) &&
+      !stop_owed_r[deal_lane] && (!restart_r || deal_lane == '0));
+
+  // The strobe sets the flag of every test lane when a test runs in its
+  // cycle, S included, and of no other lane.
+  logic [NUM_LANES-1:0] inject_lanes;
+
+  assign inject_lanes = testing_r ? test_lanes_r : (start_now ? select_mask : '0);
+  assign inject_ok = (i_fr_inject & ~(i_link_inject ? inject_lanes : '0)) == '0;
+  assign inject_every_ok = !i_link_inject || (i_fr_inject == inject_lanes);
 
   // A waiting read-back block goes out at once when no data waits, and when
   // its service period has passed. Data goes out whenever no read-back block
-  // is due. Both wait for a format change that the next block needs.
+  // is due. Both wait for a format change that the next block needs, for a
+  // test and for the marker that the next lane still owes.
   logic fmt_pending;
   logic rb_due;
   logic expect_lane_free;
 
   assign fmt_pending = change_r || (i_valid && i_block.first && i_block.fmt != fmt_r);
   assign rb_due = (rb_pending_r != '0) && (!i_valid || service_r >= i_service_period);
-  assign expect_lane_free = i_fr_ready[expect_lane];
-  assign progress_ok = fmt_pending || !expect_lane_free ||
+  assign expect_lane_free = i_fr_ready[expect_lane] && !stop_owed_r[expect_lane];
+  assign progress_ok = fmt_pending || halted || !expect_lane_free ||
       (rb_due ? rb_deal : (!i_valid || accept));
 
   assign pair_ok = (!entered_r[1] || entered_r[0]) &&
       (!left_r[1] || left_r[0] || lane_r[1] != lane_r[0]);
 
   // Ready while i_valid is low follows what the checker knows is owed, never
-  // the block: no format change owed, no read-back block past its service
-  // period, and room in the framer of the next lane.
-  logic rb_owed;
+  // the block: no format change owed, no test holding the deal, no read-back
+  // block past its service period, and a next lane with room and no marker
+  // owed.
+  assign idle_ready_ok = i_valid || (i_ready == (!change_r && !halted && !rb_owed &&
+      expect_lane_free));
 
-  assign rb_owed = (rb_pending_r != '0) && (service_r >= i_service_period);
-  assign idle_ready_ok = i_valid || (i_ready == (!change_r && !rb_owed &&
-      i_fr_ready[expect_lane]));
+  // LINK TEST PROGRESS
+  // After a stop, only the cycles in which every lane of the format in
+  // effect that still owes its marker shows ready are counted, and the deal
+  // must be free again by the STOP_BOUND-th of them. Start blocks are
+  // counted the same way, over the test lanes that owe one and no marker.
+  logic [NUM_LANES-1:0] stop_needs;
+  logic stop_waiting;
+  logic stop_ready;
+  logic stop_done;
+  logic [WAIT_W-1:0] stop_wait_r;
+
+  assign stop_needs = stop_owed_r & halt_lanes_r;
+  assign stop_waiting = !testing_r && (stop_needs != '0);
+  assign stop_ready = (i_fr_ready & stop_needs) == stop_needs;
+  assign stop_done = (stop_needs & ~push_marker) == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_wait_r <= '0;
+    end else if (!stop_waiting || stop_done) begin
+      stop_wait_r <= '0;
+    end else if (stop_ready && stop_wait_r != '1) begin
+      stop_wait_r <= stop_wait_r + WAIT_W'(1);
+    end
+  end
+
+  assign stop_progress_ok = !stop_waiting || stop_done ||
+      ((WAIT_W + 1)'(stop_wait_r) + (WAIT_W + 1)'(stop_ready) < (WAIT_W + 1)'(STOP_BOUND));
+
+  logic [NUM_LANES-1:0] start_needs;
+  logic start_waiting;
+  logic start_ready;
+  logic start_done;
+  logic [WAIT_W-1:0] start_wait_r;
+
+  assign start_needs = start_owed_r & ~stop_owed_r;
+  assign start_waiting = testing_r && !change_now && !stop_now && (start_needs != '0);
+  assign start_ready = (i_fr_ready & start_needs) == start_needs;
+  assign start_done = (start_needs & ~push_start) == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_wait_r <= '0;
+    end else if (!start_waiting || start_done) begin
+      start_wait_r <= '0;
+    end else if (start_ready && start_wait_r != '1) begin
+      start_wait_r <= start_wait_r + WAIT_W'(1);
+    end
+  end
+
+  assign start_progress_ok = !start_waiting || start_done ||
+      ((WAIT_W + 1)'(start_wait_r) + (WAIT_W + 1)'(start_ready) < (WAIT_W + 1)'(START_BOUND));
 
   // FORMAT CHANGE PROGRESS
   // A pending change needs the framers of the old lanes until each has taken
-  // its marker, and then the framer of lane 0 for the first block of the new
-  // deal. Only the cycles in which all of those framers show ready are
-  // counted, and the change must be done by the CHANGE_BOUND-th of them.
+  // its marker, and those of new lanes that still owe the marker of a test,
+  // and then the framer of lane 0 for the first block of the new deal. Only the cycles in which all of those framers show ready and no
+  // test holds the deal are counted, and the change must be done by the
+  // CHANGE_BOUND-th of them.
   logic [NUM_LANES-1:0] change_needs;
+  logic [NUM_LANES-1:0] joining;
   logic change_ready;
   logic change_done;
   logic [WAIT_W-1:0] change_wait_r;
@@ -456,27 +836,28 @@ module fv_lane_distributor_check
   always_comb begin
     if (!change_r) begin
       change_needs = old_mask;
-    end else if (marker_seen_r != old_mask) begin
-      change_needs = old_mask & ~marker_seen_r;
+    end else if (marker_seen_r != old_mask || (stop_owed_r & joining) != '0) begin
+      change_needs = (old_mask & ~marker_seen_r) | (stop_owed_r & joining);
     end else begin
       change_needs = NUM_LANES'(1) << expect_lane;
     end
   end
 
+  assign joining = lane_mask(new_fmt_r.lane_code) & ~old_mask;
   assign change_ready = (i_fr_ready & change_needs) == change_needs;
   assign change_done = change_r && deal;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       change_wait_r <= '0;
-    end else if (!fmt_pending || change_done) begin
+    end else if (!fmt_pending || change_done || halted) begin
       change_wait_r <= '0;
     end else if (change_ready && change_wait_r != '1) begin
       change_wait_r <= change_wait_r + WAIT_W'(1);
     end
   end
 
-  assign change_progress_ok = !fmt_pending || change_done ||
+  assign change_progress_ok = !fmt_pending || halted || change_done ||
       ((WAIT_W + 1)'(change_wait_r) + (WAIT_W + 1)'(change_ready) < (WAIT_W + 1)'(CHANGE_BOUND));
 
   // PROPERTIES
@@ -501,6 +882,10 @@ module fv_lane_distributor_check
   assume property (@(posedge i_clk) i_block.fmt.lane_code != 2'd3);
   m_service_period :
   assume property (@(posedge i_clk) i_service_period != '0);
+  m_lane_select :
+  assume property (@(posedge i_clk) i_lane_code != 2'd3);
+  m_inject_write :
+  assume property (@(posedge i_clk) !i_rst_n || inject_write);
 
 `ifdef FV_TRACK
   // Proved by the prove and readback tasks, so the induction takes them as given.
@@ -520,6 +905,14 @@ module fv_lane_distributor_check
   assume property (@(posedge i_clk) !live_r || !i_rst_n || readback_ok);
   m_progress :
   assume property (@(posedge i_clk) !live_r || !i_rst_n || progress_ok);
+  m_test_start :
+  assume property (@(posedge i_clk) !live_r || !i_rst_n || test_start_ok);
+  m_test_patterns :
+  assume property (@(posedge i_clk) !live_r || !i_rst_n || test_patterns_ok);
+  m_test_halt :
+  assume property (@(posedge i_clk) !live_r || !i_rst_n || test_halt_ok);
+  m_test_restart :
+  assume property (@(posedge i_clk) !live_r || !i_rst_n || test_restart_ok);
 
   a_tracked :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || (&track_ok));
@@ -534,6 +927,10 @@ module fv_lane_distributor_check
   assert property (@(posedge i_clk) !live_r || !i_rst_n || progress_ok);
   a_change_progress :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || change_progress_ok);
+  a_stop_progress :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || stop_progress_ok);
+  a_start_progress :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || start_progress_ok);
 `else
   a_accept_pushes :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || accept_pushes);
@@ -549,6 +946,18 @@ module fv_lane_distributor_check
   assert property (@(posedge i_clk) !live_r || i_rst_n || i_lane_valid == '0);
   a_ready_without_block :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || idle_ready_ok);
+  a_test_start :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || test_start_ok);
+  a_test_patterns :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || test_patterns_ok);
+  a_test_halt :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || test_halt_ok);
+  a_test_restart :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || test_restart_ok);
+  a_inject_lanes :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || inject_ok);
+  a_inject_every_lane :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || inject_every_ok);
 `endif
 
   c_pair_two_lanes :
@@ -561,6 +970,15 @@ module fv_lane_distributor_check
   c_change_at_bound :
   cover property (@(posedge i_clk) live_r && i_rst_n && change_done && change_ready &&
       change_wait_r == WAIT_W'(CHANGE_BOUND - 1));
+  c_pattern_held :
+  cover property (@(posedge i_clk) live_r && i_rst_n && held_r[3] && pattern_out[3] &&
+      occ_r[3] != '0);
+  c_test_change :
+  cover property (@(posedge i_clk) live_r && i_rst_n && mode_r[1] && pop[1] &&
+      kind_r[1][0] == KIND_START);
+  c_restart_lane_owes :
+  cover property (@(posedge i_clk) live_r && i_rst_n && restart_r && data_deal &&
+      stop_owed_r[3] && occ_r[0] != '0);
 `else
   // Outside reset the environment must keep the assumptions of the proofs.
   // The lane code is checked only with a block shown, because the skid
@@ -576,6 +994,10 @@ module fv_lane_distributor_check
     i_valid |-> i_block.fmt.lane_code != 2'd3);
   m_service_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_service_period != '0);
+  m_lane_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lane_code != 2'd3);
+  m_inject_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inject_write);
 
   a_accept_pushes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_pushes);
@@ -597,6 +1019,22 @@ module fv_lane_distributor_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) progress_ok);
   a_change_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) change_progress_ok);
+  a_test_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_start_ok);
+  a_test_patterns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_patterns_ok);
+  a_test_halt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_halt_ok);
+  a_test_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_restart_ok);
+  a_inject_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inject_ok);
+  a_inject_every_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inject_every_ok);
+  a_stop_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_progress_ok);
+  a_start_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_progress_ok);
   a_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &track_ok);
   a_tracked_pair :
@@ -616,6 +1054,15 @@ module fv_lane_distributor_check
   c_change_at_bound :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     change_done && change_ready && change_wait_r == WAIT_W'(CHANGE_BOUND - 1));
+  c_pattern_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    held_r[3] && pattern_out[3] && occ_r[3] != '0);
+  c_test_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    mode_r[1] && pop[1] && kind_r[1][0] == KIND_START);
+  c_restart_lane_owes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    restart_r && data_deal && stop_owed_r[3] && occ_r[0] != '0);
 
   // EVENT COUNTS
   // Printed at the end of every test, so that a log shows what the
@@ -631,19 +1078,35 @@ module fv_lane_distributor_check
   longint pairs_two_lanes = 0;
   longint changes_done = 0;
   longint changes_at_bound = 0;  // done in the last ready cycle allowed
+  longint tests_started = 0;
+  longint test_changes = 0;
+  longint start_blocks = 0;
+  longint pattern_blocks = 0;
+  longint test_markers = 0;
+  longint restarts = 0;
+  longint restarts_owing = 0;  // with a test lane outside the format still owing its marker
+  longint injections = 0;
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       data_deals += longint'(data_deal);
       rb_deals += longint'(rb_deal);
       rb_deals_waiting += longint'(rb_deal && i_valid);
-      markers += longint'(marker_push);
+      markers += longint'(change_marker);
       changes_with_backlog += longint'(change_r && deal && occ_r != '0);
       four_to_one_with_backlog += longint'(change_r && deal && fmt_r.lane_code == LANES_4 &&
                                            expect_fmt.lane_code == LANES_1 && occ_r[3] != '0);
       changes_done += longint'(change_done);
       changes_at_bound += longint'(change_done && change_ready &&
                                    change_wait_r == WAIT_W'(CHANGE_BOUND - 1));
+      tests_started += longint'(start_now);
+      test_changes += longint'(change_now);
+      start_blocks += longint'($countones(push_start));
+      pattern_blocks += longint'($countones(pattern_out));
+      test_markers += longint'($countones(push_marker & stop_owed_r));
+      restarts += longint'(restart_r && deal);
+      restarts_owing += longint'(restart_r && deal && stop_owed_r != '0);
+      injections += longint'(i_fr_inject != '0);
       for (int t = 0; t < 2; t++) begin
         if (entered_r[t] && !left_r[t] && pop[lane_r[t]] && leave[t]) begin
           tracked_out++;
@@ -665,8 +1128,12 @@ module fv_lane_distributor_check
            changes_with_backlog, four_to_one_with_backlog);
     $write(", %0d tracked blocks out, %0d pairs out in one lane and %0d in two", tracked_out,
            pairs_one_lane, pairs_two_lanes);
-    $display(", %0d format changes done (%0d at the bound of %0d ready cycles)", changes_done,
-             changes_at_bound, CHANGE_BOUND);
+    $write(", %0d format changes done (%0d at the bound of %0d ready cycles)", changes_done,
+           changes_at_bound, CHANGE_BOUND);
+    $write(", %0d link tests started, %0d changed, %0d test-start blocks, %0d pattern blocks",
+           tests_started, test_changes, start_blocks, pattern_blocks);
+    $display(", %0d test markers, %0d restarts (%0d with a marker still owed), %0d injections",
+             test_markers, restarts, restarts_owing, injections);
   end
 `endif
 

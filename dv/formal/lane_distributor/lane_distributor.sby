@@ -6,7 +6,10 @@ cover
 
 [options]
 prove: mode prove
-# Unbounded, with a format change done within CHANGE_BOUND (5) ready cycles
+# Unbounded, with a format change done within CHANGE_BOUND (5) ready cycles,
+# the deal free again within STOP_BOUND (1) after a test stop and the start
+# blocks queued within START_BOUND (1), each counted in cycles in which the
+# framers that are needed show ready
 readback: mode prove
 track: mode prove
 track: depth 3
@@ -20,14 +23,15 @@ track: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_lane_framer.sv sby_lane_distributor.sv fv_lane_distributor_check.sv fv_lane_distributor.sv --top fv_lane_distributor
-readback: read_slang -D SYNTHESIS -D FORMAL -D FV_READBACK sby_pkg.sv sby_lane_framer.sv sby_lane_distributor.sv fv_lane_distributor_check.sv fv_lane_distributor.sv --top fv_lane_distributor
-track: read_slang -D SYNTHESIS -D FORMAL -D FV_TRACK sby_pkg.sv sby_lane_framer.sv sby_lane_distributor.sv fv_lane_distributor_check.sv fv_lane_distributor.sv --top fv_lane_distributor
-cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_lane_framer.sv sby_lane_distributor.sv fv_lane_distributor_check.sv fv_lane_distributor.sv --top fv_lane_distributor
+prove: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_link_pattern.sv sby_lane_framer.sv sby_lane_distributor.sv fv_lane_distributor_check.sv fv_lane_distributor.sv --top fv_lane_distributor
+readback: read_slang -D SYNTHESIS -D FORMAL -D FV_READBACK sby_pkg.sv sby_link_pattern.sv sby_lane_framer.sv sby_lane_distributor.sv fv_lane_distributor_check.sv fv_lane_distributor.sv --top fv_lane_distributor
+track: read_slang -D SYNTHESIS -D FORMAL -D FV_TRACK sby_pkg.sv sby_link_pattern.sv sby_lane_framer.sv sby_lane_distributor.sv fv_lane_distributor_check.sv fv_lane_distributor.sv --top fv_lane_distributor
+cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_link_pattern.sv sby_lane_framer.sv sby_lane_distributor.sv fv_lane_distributor_check.sv fv_lane_distributor.sv --top fv_lane_distributor
 prep -top fv_lane_distributor
 
 [files]
 ../../../rtl/sby_pkg.sv
+../../../rtl/sby_link_pattern.sv
 ../../../rtl/sby_lane_framer.sv
 ../../../rtl/sby_lane_distributor.sv
 fv_lane_distributor_check.sv
