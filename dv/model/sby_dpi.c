@@ -94,3 +94,28 @@ int sby_dec_errors(void) { return sby_model_dec_errors(); }
 int sby_dec_last_error(void) { return sby_model_dec_last_error(); }
 
 int sby_dec_stream_chip_id(int s) { return sby_model_dec_stream_chip_id(s); }
+
+/* LINK TEST PATTERNS */
+void sby_link_block(int code, int word, long long index, svBitVecVal *block) {
+  vec64_put(block, sby_model_link_block(code, word, (uint64_t)index));
+}
+
+void sby_link_start_block(int code, int word, svBitVecVal *block) {
+  vec64_put(block, sby_model_link_start_block(code, word));
+}
+
+int sby_link_start_decode(const svBitVecVal *block, int *code, int *word) {
+  return sby_model_link_start_decode(vec64_get(block), code, word);
+}
+
+void sby_link_sync_reset(int slot, int code) {
+  sby_model_link_sync_reset(slot, code);
+}
+
+int sby_link_sync_block(int slot, const svBitVecVal *block,
+                        svBitVecVal *errors) {
+  uint64_t mask = 0;
+  int count = sby_model_link_sync_block(slot, vec64_get(block), &mask);
+  vec64_put(errors, mask);
+  return count;
+}

@@ -658,3 +658,140 @@ int sby_model_dec_stream_error(int s) {
 int sby_model_dec_errors(void) { return dec.errors; }
 
 int sby_model_dec_last_error(void) { return dec.last_error; }
+
+/* LINK TEST PATTERNS */
+#define LINK_CLOCK_BLOCK 0xAAAAAAAAAAAAAAAAull
+#define LINK_START_TYPE 0x04ull
+#define LINK_START_CODE_LSB 16
+#define LINK_CURSORS 16
+
+int sby_model_link_taps(int code, int *n, int *m) {
+  static const int taps[5][2] = {{0, 0}, {7, 6}, {15, 14}, {23, 18}, {31, 28}};
+  if (code < SBY_LINK_PRBS7 || code > SBY_LINK_PRBS31) return 0;
+  *n = taps[code][0];
+  *m = taps[code][1];
+  return 1;
+}
+
+/* Bit i of the history is b(k - 1 - i), so the seed is all ones. */
+static int prbs_step(uint32_t *history, int n, int m) {
+  int bit = (int)(((*history >> (n - 1)) ^ (*history >> (m - 1))) & 1u);
+  *history = ((*history << 1) | (uint32_t)bit) & (uint32_t)((1ull << n) - 1);
+  return bit;
+}
+
+/* Generators parked after a block, so that lanes reading their patterns in
+   order cost one block each. */
+static struct {
+  int code;
+  uint64_t next; /* block the history leads to */
+  uint32_t history;
+  uint64_t last; /* block next - 1 */
+  uint64_t used;
+} cursor[LINK_CURSORS];
+static uint64_t cursor_clock;
+
+static uint64_t prbs_block(int code, uint64_t index) {
+  int n, m, best = -1, victim = 0;
+  uint64_t block = 0;
+
+  sby_model_link_taps(code, &n, &m);
+  for (int c = 0; c < LINK_CURSORS; c++) {
+    if (cursor[c].code == code && cursor[c].next == index + 1) {
+      cursor[c].used = ++cursor_clock;
+      return cursor[c].last;
+    }
+  }
+  for (int c = 0; c < LINK_CURSORS; c++) {
+    if (cursor[c].code == code && cursor[c].next <= index &&
+        (best < 0 || cursor[c].next > cursor[best].next))
+      best = c;
+    if (cursor[c].used < cursor[victim].used) victim = c;
+  }
+  if (best < 0) {
+    best = victim;
+    cursor[best].code = code;
+    cursor[best].next = 0;
+    cursor[best].history = (uint32_t)((1ull << n) - 1);
+  }
+
+  for (; cursor[best].next <= index; cursor[best].next++) {
+    block = 0;
+    for (int i = 0; i < 64; i++)
+      block = (block << 1) | (uint64_t)prbs_step(&cursor[best].history, n, m);
+  }
+  cursor[best].last = block;
+  cursor[best].used = ++cursor_clock;
+  return block;
+}
+
+uint64_t sby_model_link_block(int code, int word, uint64_t index) {
+  uint64_t half = (uint64_t)(word & 0xffff);
+  switch (code) {
+    case SBY_LINK_PRBS7:
+    case SBY_LINK_PRBS15:
+    case SBY_LINK_PRBS23:
+    case SBY_LINK_PRBS31:
+      return prbs_block(code, index);
+    case SBY_LINK_CLOCK:
+      return LINK_CLOCK_BLOCK;
+    case SBY_LINK_FIXED:
+      return half << 48 | half << 32 | half << 16 | half;
+    case SBY_LINK_COUNTER:
+      return index;
+    default:
+      return 0;
+  }
+}
+
+uint64_t sby_model_link_start_block(int code, int word) {
+  return LINK_START_TYPE << 56 | (uint64_t)(code & 0x7) << LINK_START_CODE_LSB |
+         (uint64_t)(word & 0xffff);
+}
+
+/* Returns 0 for a well-formed test-start block, -1 otherwise. */
+int sby_model_link_start_decode(uint64_t block, int *code, int *word) {
+  *code = (int)(block >> LINK_START_CODE_LSB) & 0x7;
+  *word = (int)(block & 0xffff);
+  return block == sby_model_link_start_block(*code, *word) ? 0 : -1;
+}
+
+/* SELF-SYNCHRONIZING CHECKER */
+/* Each received bit is predicted from the n bits received before it, the
+   first ones from the seed. */
+static struct {
+  int n;
+  int m;
+  uint32_t history;
+} sync_checker[SBY_LINK_SYNC_SLOTS];
+
+void sby_model_link_sync_reset(int slot, int code) {
+  int n = 0, m = 0;
+  if (slot < 0 || slot >= SBY_LINK_SYNC_SLOTS) return;
+  sby_model_link_taps(code, &n, &m);
+  sync_checker[slot].n = n;
+  sync_checker[slot].m = m;
+  sync_checker[slot].history = n ? (uint32_t)((1ull << n) - 1) : 0;
+}
+
+int sby_model_link_sync_block(int slot, uint64_t block, uint64_t *errors) {
+  int count = 0;
+  uint64_t mask = 0;
+  if (slot >= 0 && slot < SBY_LINK_SYNC_SLOTS && sync_checker[slot].n) {
+    int n = sync_checker[slot].n;
+    int m = sync_checker[slot].m;
+    uint32_t *history = &sync_checker[slot].history;
+    for (int i = 63; i >= 0; i--) {
+      int received = (int)(block >> i) & 1;
+      int predicted = (int)((*history >> (n - 1)) ^ (*history >> (m - 1))) & 1;
+      if (received != predicted) {
+        mask |= 1ull << i;
+        count++;
+      }
+      *history = ((*history << 1) | (uint32_t)received) &
+                 (uint32_t)((1ull << n) - 1);
+    }
+  }
+  if (errors) *errors = mask;
+  return count;
+}

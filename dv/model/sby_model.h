@@ -58,6 +58,24 @@ int sby_model_dec_stream_error(int s); /* stream closed by an error */
 int sby_model_dec_errors(void);
 int sby_model_dec_last_error(void);
 
+/* LINK TEST PATTERNS */
+#define SBY_LINK_OFF 0
+#define SBY_LINK_PRBS7 1
+#define SBY_LINK_PRBS15 2
+#define SBY_LINK_PRBS23 3
+#define SBY_LINK_PRBS31 4
+#define SBY_LINK_CLOCK 5
+#define SBY_LINK_FIXED 6
+#define SBY_LINK_COUNTER 7
+#define SBY_LINK_SYNC_SLOTS 8 /* self-synchronizing checkers */
+
+int sby_model_link_taps(int code, int *n, int *m); /* 0 unless a PRBS */
+uint64_t sby_model_link_block(int code, int word, uint64_t index);
+uint64_t sby_model_link_start_block(int code, int word);
+int sby_model_link_start_decode(uint64_t block, int *code, int *word);
+void sby_model_link_sync_reset(int slot, int code);
+int sby_model_link_sync_block(int slot, uint64_t block, uint64_t *errors);
+
 /* DPI-C */
 #ifdef SBY_MODEL_DPI
 #include "svdpi.h"
@@ -88,6 +106,12 @@ int sby_enc_errors(void);
 int sby_dec_errors(void);
 int sby_dec_last_error(void);
 int sby_dec_stream_chip_id(int s);
+void sby_link_block(int code, int word, long long index, svBitVecVal *block);
+void sby_link_start_block(int code, int word, svBitVecVal *block);
+int sby_link_start_decode(const svBitVecVal *block, int *code, int *word);
+void sby_link_sync_reset(int slot, int code);
+int sby_link_sync_block(int slot, const svBitVecVal *block,
+                        svBitVecVal *errors);
 #endif
 
 #ifdef __cplusplus

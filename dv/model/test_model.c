@@ -922,6 +922,189 @@ static void test_encoder_checks(void) {
   result(name, before);
 }
 
+/* LINK TEST PATTERNS */
+/* Polynomials and first blocks as the specification gives them */
+static const int link_n[5] = {0, 7, 15, 23, 31};
+static const int link_m[5] = {0, 6, 14, 18, 28};
+
+/* Direct recurrence over an array, b(-n) to b(-1) set */
+static uint8_t reference_bits[64 * 1200 + 32];
+
+static void reference_prbs(int code, int bits) {
+  int n = link_n[code];
+  int m = link_m[code];
+  uint8_t *b = reference_bits + n;
+  for (int k = -n; k < 0; k++) b[k] = 1;
+  for (int k = 0; k < bits; k++) b[k] = b[k - n] ^ b[k - m];
+}
+
+static uint64_t reference_block(int code, int index) {
+  uint64_t block = 0;
+  const uint8_t *b = reference_bits + link_n[code] + 64 * index;
+  for (int i = 0; i < 64; i++) block = (block << 1) | b[i];
+  return block;
+}
+
+static int prbs_bit(int code, uint64_t k) {
+  return (int)(sby_model_link_block(code, 0, k / 64) >> (63 - k % 64)) & 1;
+}
+
+static void test_link_examples(void) {
+  const char *name = "link_examples";
+  int before = failed;
+  uint64_t block;
+
+  block = sby_model_link_block(SBY_LINK_PRBS7, 0, 0);
+  check(block == 0x020C28F22CEA7D0Eull, name, "first PRBS7 block %016llx",
+        (unsigned long long)block);
+  block = sby_model_link_block(SBY_LINK_PRBS7, 0, 1);
+  check(block == 0x24DADEC697732AFEull, name, "second PRBS7 block %016llx",
+        (unsigned long long)block);
+  block = sby_model_link_block(SBY_LINK_PRBS31, 0, 0);
+  check(block == 0x0000000E000000FCull, name, "first PRBS31 block %016llx",
+        (unsigned long long)block);
+
+  /* clock, fixed word and counter */
+  for (int k = 0; k < 3; k++)
+    check(sby_model_link_block(SBY_LINK_CLOCK, 0x1234, (uint64_t)k) ==
+              0xAAAAAAAAAAAAAAAAull,
+          name, "clock block %d", k);
+  check(sby_model_link_block(SBY_LINK_FIXED, 0xBEEF, 9) == 0xBEEFBEEFBEEFBEEFull,
+        name, "fixed word 0xBEEF");
+  check(sby_model_link_block(SBY_LINK_FIXED, 0x0001, 0) == 0x0001000100010001ull,
+        name, "fixed word 0x0001");
+  check(sby_model_link_block(SBY_LINK_COUNTER, 0xFFFF, 0) == 0, name,
+        "counter block 0");
+  check(sby_model_link_block(SBY_LINK_COUNTER, 0, 1) == 1, name,
+        "counter block 1");
+  check(sby_model_link_block(SBY_LINK_COUNTER, 0, 123456789) == 123456789,
+        name, "counter block 123456789");
+  result(name, before);
+}
+
+/* The model against the direct recurrence, read in order and at random */
+static void test_link_prbs_reference(void) {
+  const char *name = "link_prbs_reference";
+  int before = failed;
+  for (int code = SBY_LINK_PRBS7; code <= SBY_LINK_PRBS31; code++) {
+    reference_prbs(code, 64 * 1200);
+    for (int k = 0; k < 1200; k++) {
+      uint64_t got = sby_model_link_block(code, 0, (uint64_t)k);
+      if (got != reference_block(code, k)) {
+        check(0, name, "code %d block %d is %016llx, recurrence gives %016llx",
+              code, k, (unsigned long long)got,
+              (unsigned long long)reference_block(code, k));
+        break;
+      }
+    }
+    for (int i = 0; i < 200; i++) {
+      int k = rng_below(1200);
+      uint64_t got = sby_model_link_block(code, 0, (uint64_t)k);
+      check(got == reference_block(code, k), name,
+            "code %d block %d read out of order", code, k);
+    }
+  }
+  result(name, before);
+}
+
+/* The n-bit window first returns to the seed after 2^n - 1 bits */
+static void test_link_prbs_period(void) {
+  const char *name = "link_prbs_period";
+  int before = failed;
+  for (int code = SBY_LINK_PRBS7; code <= SBY_LINK_PRBS23; code++) {
+    int n = link_n[code];
+    uint64_t full = (1ull << n) - 1;
+    uint64_t window = full;
+    uint64_t period = 0;
+    for (uint64_t k = 0; k <= full; k++) {
+      window = ((window << 1) | (uint64_t)prbs_bit(code, k)) & full;
+      if (window == full) {
+        period = k + 1;
+        break;
+      }
+    }
+    check(period == full, name, "PRBS%d repeats after %llu bits", n,
+          (unsigned long long)period);
+  }
+
+  /* PRBS7 bit by bit */
+  for (uint64_t k = 0; k < 1000; k++)
+    if (prbs_bit(SBY_LINK_PRBS7, k) != prbs_bit(SBY_LINK_PRBS7, k + 127)) {
+      check(0, name, "PRBS7 bit %llu differs from bit %llu",
+            (unsigned long long)k, (unsigned long long)(k + 127));
+      break;
+    }
+  for (int p = 1; p < 127; p++) {
+    int repeats = 1;
+    for (uint64_t k = 0; k < 254 && repeats; k++)
+      repeats = prbs_bit(SBY_LINK_PRBS7, k) == prbs_bit(SBY_LINK_PRBS7, k + p);
+    check(!repeats, name, "PRBS7 repeats after %d bits", p);
+  }
+  result(name, before);
+}
+
+/* One flipped bit 63: one error for a seeded checker, three for a
+   self-synchronizing one */
+static void test_link_flip_errors(void) {
+  const char *name = "link_flip_errors";
+  int before = failed;
+  static const int positions[5][3] = {
+      {0, 0, 0}, {63, 57, 56}, {63, 49, 48}, {63, 45, 40}, {63, 35, 32}};
+  for (int code = SBY_LINK_PRBS7; code <= SBY_LINK_PRBS31; code++) {
+    uint64_t want = (1ull << positions[code][0]) | (1ull << positions[code][1]) |
+                    (1ull << positions[code][2]);
+    for (int flipped = -1; flipped < 4; flipped++) {
+      int total = 0;
+      int seeded = 0;
+      sby_model_link_sync_reset(0, code);
+      for (int k = 0; k < 4; k++) {
+        uint64_t block = sby_model_link_block(code, 0, (uint64_t)k);
+        uint64_t received = block ^ (k == flipped ? 1ull << 63 : 0);
+        uint64_t errors;
+        int count = sby_model_link_sync_block(0, received, &errors);
+        total += count;
+        for (uint64_t diff = block ^ received; diff; diff &= diff - 1) seeded++;
+        if (k == flipped)
+          check(count == 3 && errors == want, name,
+                "code %d, block %d flipped: %d errors at %016llx", code, k,
+                count, (unsigned long long)errors);
+      }
+      check(total == (flipped < 0 ? 0 : 3), name,
+            "code %d, block %d flipped: %d errors in four blocks", code,
+            flipped, total);
+      check(seeded == (flipped < 0 ? 0 : 1), name,
+            "code %d: seeded checker sees %d errors", code, seeded);
+    }
+  }
+  result(name, before);
+}
+
+static void test_link_start_block(void) {
+  const char *name = "link_start_block";
+  int before = failed;
+  int code;
+  int word;
+
+  check(sby_model_link_start_block(6, 0x1234) == 0x0400000000061234ull, name,
+        "fixed word 0x1234 start block");
+  check(sby_model_link_start_block(1, 0) == 0x0400000000010000ull, name,
+        "PRBS7 start block");
+  for (int c = 0; c < 8; c++) {
+    int w = rng_below(0x10000);
+    check(sby_model_link_start_decode(sby_model_link_start_block(c, w), &code,
+                                      &word) == 0 &&
+              code == c && word == w,
+          name, "code %d word %04x round trip", c, w);
+  }
+  check(sby_model_link_start_decode(0x0300000000010000ull, &code, &word) < 0,
+        name, "format marker taken for a start block");
+  check(sby_model_link_start_decode(0x0400000000110000ull, &code, &word) < 0,
+        name, "bit 20 set accepted");
+  check(sby_model_link_start_decode(0x0480000000010000ull, &code, &word) < 0,
+        name, "bit 55 set accepted");
+  result(name, before);
+}
+
 int main(void) {
   test_reference_example();
   test_all_hitmaps();
@@ -935,6 +1118,11 @@ int main(void) {
   test_cluster_size();
   test_decoder_rejects();
   test_encoder_checks();
+  test_link_examples();
+  test_link_prbs_reference();
+  test_link_prbs_period();
+  test_link_flip_errors();
+  test_link_start_block();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
