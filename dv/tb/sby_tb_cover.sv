@@ -156,6 +156,8 @@ module sby_tb_cover
       bins eoc_watermark = {ADDR_EOC_WATERMARK};
       bins service_period = {ADDR_SERVICE_PERIOD};
       bins power = {ADDR_POWER};
+      bins link_test = {ADDR_LINK_TEST};
+      bins link_word = {ADDR_LINK_WORD};
       bins trig_accepted = {ADDR_TRIG_ACCEPTED};
       bins trig_refused = {ADDR_TRIG_REFUSED};
       bins eoc_overflow = {ADDR_EOC_OVERFLOW};
@@ -168,7 +170,7 @@ module sby_tb_cover
       bins in_flight = {ADDR_IN_FLIGHT};
       bins chip_status = {ADDR_CHIP_STATUS};
       bins chip_id_code = {ADDR_CHIP_ID_CODE};
-      bins unmapped = {['h08 : 'h0F], ['h1B : 'h1E], ['h20 : 'hFF]};
+      bins unmapped = {['h0A : 'h0F], ['h1B : 'h1E], ['h20 : 'hFF]};
     }
     written: coverpoint address iff (write) {
       bins format = {ADDR_FORMAT};
@@ -179,6 +181,8 @@ module sby_tb_cover
       bins eoc_watermark = {ADDR_EOC_WATERMARK};
       bins service_period = {ADDR_SERVICE_PERIOD};
       bins power = {ADDR_POWER};
+      bins link_test = {ADDR_LINK_TEST};
+      bins link_word = {ADDR_LINK_WORD};
       bins trig_accepted = {ADDR_TRIG_ACCEPTED};
       bins trig_refused = {ADDR_TRIG_REFUSED};
       bins eoc_overflow = {ADDR_EOC_OVERFLOW};
@@ -189,7 +193,7 @@ module sby_tb_cover
       bins seu_corrected = {ADDR_SEU_CORRECTED};
       bins readback_dropped = {ADDR_READBACK_DROPPED};
       bins read_only = {ADDR_IN_FLIGHT, ADDR_CHIP_STATUS, ADDR_CHIP_ID_CODE};
-      bins unmapped = {['h08 : 'h0F], ['h1B : 'h1E], ['h20 : 'hFF]};
+      bins unmapped = {['h0A : 'h0F], ['h1B : 'h1E], ['h20 : 'hFF]};
     }
   endgroup
 
@@ -399,6 +403,28 @@ module sby_tb_cover
     tot: coverpoint tot_extremes {bins zero = {1}; bins fifteen = {2}; bins both = {3};}
   endgroup
 
+  // LINK TEST PATTERNS
+  // Per lane and pattern setting with pattern blocks, and per flipped block
+  covergroup link_tests_cg with function sample (int code, int lanes);
+    pattern: coverpoint code {
+      bins prbs7 = {1};
+      bins prbs15 = {2};
+      bins prbs23 = {3};
+      bins prbs31 = {4};
+      bins clock = {5};
+      bins fixed_word = {6};
+      bins counter = {7};
+    }
+    test_lanes: coverpoint lanes {bins one = {1}; bins two = {2}; bins four = {4};}
+    pattern_x_lanes: cross pattern, test_lanes;
+  endgroup
+
+  covergroup link_injects_cg with function sample (int writes);
+    writes: coverpoint writes {
+      bins outside_test = {0}; bins one_write = {1}; bins merged = {[2 : $]};
+    }
+  endgroup
+
   // CLEAR AND RESET
   covergroup clears_cg with function sample (bit waiting, bit busy);
     triggers_waiting: coverpoint waiting {bins none = {0}; bins waiting = {1};}
@@ -430,6 +456,8 @@ module sby_tb_cover
   events_cg events = new();
   truncation_cg truncation = new();
   regions_cg regions = new();
+  link_tests_cg link_tests = new();
+  link_injects_cg link_injects = new();
   clears_cg clears = new();
   resets_cg resets = new();
 
@@ -467,6 +495,8 @@ module sby_tb_cover
   int readbacks_seen = 0;
   int drops_seen = 0;
   int truncations_seen = 0;
+  int link_tests_seen = 0;
+  int link_injects_seen = 0;
 
   initial begin
     foreach (last_probe[g]) last_probe[g] = -1000;
@@ -529,6 +559,7 @@ module sby_tb_cover
         address = (value >> 16) & 'hFF;
         data = value & 'hFFFF;
         register_access.sample(1'b1, address);
+        link_write(address, data);
         if (clamp_of(address, data) != CLAMP_NONE) register_clamps.sample(clamp_of(address, data));
       end
       default: ;
@@ -719,12 +750,13 @@ module sby_tb_cover
         continue;
       end
       held_cycles[l] = 0;
+      if (link.took_test_block[l]) continue;
       lane_blocks.sample(l, kind);
       if (kind == BLOCK_READBACK)
         counters.sample(int'(i_lane_data[l][55:48]), int'(i_lane_data[l][47:32]));
       if (kind == BLOCK_READBACK && i_lane_data[l][55:48] == 8'(ADDR_IN_FLIGHT))
         in_flight.sample(int'(i_lane_data[l][47:32]));
-      if (kind == BLOCK_MARKER && l == 0) begin
+      if (kind == BLOCK_MARKER && l == 0 && i_lane_data[l][6:0] != lane_format) begin
         marker = i_lane_data[l][6:0];
         format_changes.sample(lanes_of_code(lane_format.lane_code), lanes_of_code(marker.lane_code),
                               outstanding() >= BACKLOG_MIN, marker.tree != lane_format.tree,
@@ -823,6 +855,11 @@ module sby_tb_cover
       if (reasm.readback_gap[readbacks_seen] == 0) readback.sample(0);
       if (outstanding() >= BACKLOG_MIN) readback.sample(1);
     end
+    for (; link_tests_seen < link.tested_code.size(); link_tests_seen++)
+    link_tests.sample(link.tested_code[link_tests_seen], link.tested_lanes[link_tests_seen]);
+    for (; link_injects_seen < link.inject_kind.size(); link_injects_seen++)
+    link_injects.sample(link.inject_kind[link_injects_seen]);
+
     if (sb.dropped_reads < drops_seen) drops_seen = 0;
     if (sb.dropped_reads > drops_seen) readback.sample(2);
     drops_seen = sb.dropped_reads;
@@ -841,8 +878,80 @@ module sby_tb_cover
     previous_rst_n = i_rst_n;
   endfunction
 
+  // LINK TESTS
+  // A lane is in a test from its test-start block to its next format marker.
+  // The stop is the first cycle in which LINK_TEST holds off again, and a
+  // start waits from the first cycle in which it holds a code.
+  typedef enum int {
+    LINK_STOP_HELD_DATA,
+    LINK_LANE_OUTSIDE_FORMAT,
+    LINK_START_MEETS_MARKERS
+  } link_case_e;
+
+  covergroup link_cases_cg with function sample (link_case_e kind);
+    kind: coverpoint kind {
+      bins stop_held_data = {LINK_STOP_HELD_DATA};
+      bins lane_outside_format = {LINK_LANE_OUTSIDE_FORMAT};
+      bins start_meets_markers = {LINK_START_MEETS_MARKERS};
+    }
+  endgroup
+
+  link_cases_cg link_cases = new();
+  int link_code = 0;
+  int link_code_next = 0;
+  longint link_code_from = -1;  // cycle from which LINK_TEST holds link_code_next
+  bit link_in_test[LANE_PORTS];
+  bit link_start_wait = 1'b0;
+  bit link_marker_waited = 1'b0;  // a format-change marker came while the start waited
+
+  function automatic void link_write(int address, int data);
+    if (address != int'(sby_pkg::REG_LINK_TEST)) return;
+    link_code_next = data & 'h7;
+    link_code_from = now + 2;
+  endfunction
+
+  // Called before monitor_lanes, so that lane_format is still the old
+  // format while a marker of a change is presented
+  function automatic void monitor_link();
+    int previous = link_code;
+    logic [7:0] kind;
+    sby_tb_format_t marker;
+    if (!i_rst_n) begin
+      link_code = 0;
+      link_code_from = -1;
+      link_start_wait = 1'b0;
+      foreach (link_in_test[l]) link_in_test[l] = 1'b0;
+      return;
+    end
+    if (now == link_code_from) link_code = link_code_next;
+    if (previous == 0 && link_code != 0) begin
+      link_start_wait = 1'b1;
+      link_marker_waited = 1'b0;
+    end
+    if (previous != 0 && link_code == 0)
+      for (int l = 0; l < LANE_PORTS; l++)
+        if (i_lane_valid[l] && !i_lane_ctrl[l] && !i_lane_ready[l] && !link_in_test[l])
+          link_cases.sample(LINK_STOP_HELD_DATA);
+    for (int l = 0; l < LANE_PORTS; l++) begin
+      if (!i_lane_valid[l] || !i_lane_ctrl[l]) continue;
+      kind = i_lane_data[l][63:56];
+      if (kind == sby_pkg::CTRL_TEST_START && !link_in_test[l]) begin
+        if (l >= lanes_of_code(lane_format.lane_code)) link_cases.sample(LINK_LANE_OUTSIDE_FORMAT);
+        if (link_start_wait && link_marker_waited) link_cases.sample(LINK_START_MEETS_MARKERS);
+        link_start_wait = 1'b0;
+        link_in_test[l] = 1'b1;
+      end
+      if (kind == 8'(BLOCK_FORMAT)) begin
+        marker = i_lane_data[l][6:0];
+        if (link_start_wait && marker != lane_format) link_marker_waited = 1'b1;
+        link_in_test[l] = 1'b0;
+      end
+    end
+  endfunction
+
   always @(posedge i_clk) begin
     monitor_columns();
+    monitor_link();
     monitor_lanes();
     monitor_trigger();
     monitor_command();

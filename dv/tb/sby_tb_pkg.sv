@@ -54,6 +54,31 @@ package sby_tb_pkg;
     output int num_blocks,
     output int payload_bits
   );
+  import "DPI-C" function void sby_link_block(
+    input int code,
+    input int word,
+    input longint index,
+    output bit [63:0] block
+  );
+  import "DPI-C" function void sby_link_start_block(
+    input int code,
+    input int word,
+    output bit [63:0] block
+  );
+  import "DPI-C" function int sby_link_start_decode(
+    input bit [63:0] block,
+    output int code,
+    output int word
+  );
+  import "DPI-C" function void sby_link_sync_reset(
+    input int slot,
+    input int code
+  );
+  import "DPI-C" function int sby_link_sync_block(
+    input int slot,
+    input bit [63:0] block,
+    output bit [63:0] errors
+  );
 
   // SPECIFICATION CONSTANTS
   localparam int MATRIX_CCOLS = 48;
@@ -84,6 +109,8 @@ package sby_tb_pkg;
   localparam int ADDR_EOC_WATERMARK = 'h05;
   localparam int ADDR_SERVICE_PERIOD = 'h06;
   localparam int ADDR_POWER = 'h07;
+  localparam int ADDR_LINK_TEST = 'h08;
+  localparam int ADDR_LINK_WORD = 'h09;
   localparam int ADDR_TRIG_ACCEPTED = 'h10;
   localparam int ADDR_TRIG_REFUSED = 'h11;
   localparam int ADDR_EOC_OVERFLOW = 'h12;
@@ -100,6 +127,7 @@ package sby_tb_pkg;
   localparam int BLOCK_IDLE = 'h01;
   localparam int BLOCK_READBACK = 'h02;
   localparam int BLOCK_FORMAT = 'h03;
+  localparam int BLOCK_TEST_START = 'h04;
 
   // TYPES
   typedef struct {
@@ -150,6 +178,7 @@ package sby_tb_pkg;
   int col_gap_percent = 0;  // chance of a gap cycle between two beats
   int ser_stall_percent = 0;  // chance of a skipped serializer slot
   bit ser_hold = 0;  // every serializer holds ready low
+  bit [LANE_PORTS-1:0] ser_hold_lane = '0;  // these serializers hold ready low
   int stall_use = -1;  // trigger index (in the epoch) whose column stalls
   int stall_ccol = 0;
   sby_tb_stall_e stall_kind = STALL_NONE;
@@ -266,6 +295,10 @@ package sby_tb_pkg;
   `include "sby_tb_hit_set.svh"
   `include "sby_tb_hit_gen.svh"
   `include "sby_tb_drain.svh"
+  `include "sby_tb_link_monitor.svh"
+
+  sby_tb_link_monitor link = new();
+
   `include "sby_tb_scoreboard.svh"
 
 sby_tb_rng timing_rng = new(1);
@@ -281,6 +314,7 @@ sby_tb_reassembler reasm = new();
     sb.check_epoch(final_check);
     sb.reset_epoch();
     reasm.reset();
+    link.reset();
   endfunction
 
 endpackage

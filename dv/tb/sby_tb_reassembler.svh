@@ -1,9 +1,10 @@
 class sby_tb_reassembler;
-  bit [64:0] lane_queue[LANE_PORTS][$];  // bit 64 is the control sideband
+  bit [65:0] lane_queue[LANE_PORTS][$];  // bit 65 a marker that closes a link test, bit 64 control
   int next_lane;
   int active_lanes;
   sby_tb_format_t fmt;
-  int markers_seen;
+  int markers_seen;  // marker sets of format changes
+  int test_marker_sets;  // marker sets that closed a link test
   int readbacks_seen;
   int data_seen;
   int data_since_readback;  // data blocks dealt since the last read-back block or reset
@@ -17,6 +18,7 @@ class sby_tb_reassembler;
   function void reset();
     foreach (lane_queue[l]) lane_queue[l].delete();
     next_lane = 0;
+    test_marker_sets = 0;
     active_lanes = 1;
     fmt = RESET_FORMAT;
     first_block_lane = -1;
@@ -25,12 +27,12 @@ class sby_tb_reassembler;
     readback_data_index.delete();
   endfunction
 
-  static function bit is_marker(bit [64:0] entry);
+  static function bit is_marker(bit [65:0] entry);
     return entry[64] && entry[63:56] == 8'(BLOCK_FORMAT);
   endfunction
 
   // A block taken by lane's serializer. Idle blocks never enter the deal.
-  function void take(int lane, bit ctrl, bit [63:0] data, longint now);
+  function void take(int lane, bit ctrl, bit [63:0] data, longint now, bit closes_test = 0);
     if (ctrl) begin
       case (int'(data[63:56]))
         BLOCK_IDLE: begin
@@ -49,66 +51,110 @@ class sby_tb_reassembler;
       endcase
     end
     if (first_block_lane < 0) first_block_lane = lane;
-    lane_queue[lane].push_back({ctrl, data});
+    lane_queue[lane].push_back({closes_test, ctrl, data});
     process(now);
   endfunction
 
+  // Once every lane of the current format shows a format marker, the deal
+  // restarts at lane 0 with the marker's format.
   function void process(longint now);
-    bit [64:0] entry;
-    sby_tb_format_t new_fmt;
+    bit [65:0] entry;
     forever begin
+      drop_outside_markers();
+      if (markers_ready()) begin
+        restart_deal();
+        continue;
+      end
       if (lane_queue[next_lane].size() == 0) return;
       entry = lane_queue[next_lane][0];
+
+      // The lane is done with this deal, so no other lane may hold a later block
       if (is_marker(entry)) begin
-        // Every lane of the old deal must show its marker next
-        for (int l = 0; l < active_lanes; l++) begin
-          if (lane_queue[l].size() == 0) return;
-          if (!is_marker(lane_queue[l][0]))
-            tb_fail($sformatf(
-                    "lane %0d has a block of the old deal after lane %0d's marker", l, next_lane));
-          if (lane_queue[l][0] != entry)
-            tb_fail($sformatf(
-                    "format markers differ: lane %0d %016h, lane %0d %016h",
-                    l,
-                    lane_queue[l][0][63:0],
-                    next_lane,
-                    entry[63:0]
-                    ));
-        end
-        for (int l = 0; l < active_lanes; l++) void'(lane_queue[l].pop_front());
-        new_fmt = entry[6:0];
-        if (new_fmt.lane_code == 2'd3) tb_fail($sformatf("format marker %016h", entry[63:0]));
-        if (!sb.format_was_written(new_fmt))
-          tb_fail($sformatf("format marker %016h holds a format never written", entry[63:0]));
-        if (new_fmt == fmt)
-          tb_fail($sformatf("format marker repeats the current format (%s)", fmt_str(fmt)));
-        fmt = new_fmt;
-        active_lanes = lanes_of_code(fmt.lane_code);
-        next_lane = 0;
-        markers_seen++;
-        sb.set_format(fmt);
-        for (int l = active_lanes; l < LANE_PORTS; l++)
-        if (lane_queue[l].size() != 0)
-          tb_fail($sformatf("lane %0d holds blocks after it left the deal", l));
+        for (int l = 0; l < active_lanes; l++)
+        if (lane_queue[l].size() > 0 && !is_marker(lane_queue[l][0]))
+          tb_fail($sformatf(
+                  "lane %0d has a block of the old deal after lane %0d's marker", l, next_lane));
+        return;
+      end
+
+      void'(lane_queue[next_lane].pop_front());
+      next_lane = (next_lane + 1) % active_lanes;
+      if (entry[64]) begin
+        readbacks_seen++;
+        readback_gap.push_back(data_since_readback);
+        readback_data_index.push_back(data_seen);
+        data_since_readback = 0;
+        sb.on_readback(int'(entry[55:48]), int'(entry[47:32]), now);
       end else begin
-        void'(lane_queue[next_lane].pop_front());
-        next_lane = (next_lane + 1) % active_lanes;
-        if (entry[64]) begin
-          readbacks_seen++;
-          readback_gap.push_back(data_since_readback);
-          readback_data_index.push_back(data_seen);
-          data_since_readback = 0;
-          sb.on_readback(int'(entry[55:48]), int'(entry[47:32]), now);
-        end else begin
-          data_seen++;
-          data_since_readback++;
-          sb.data_block(entry[63:0], now);
-        end
+        data_seen++;
+        data_since_readback++;
+        sb.data_block(entry[63:0], now);
       end
     end
   endfunction
 
+  function bit markers_ready();
+    for (int l = 0; l < active_lanes; l++)
+    if (lane_queue[l].size() == 0 || !is_marker(lane_queue[l][0])) return 0;
+    return 1;
+  endfunction
+
+  // A set that keeps the format closes a link test, every other one changes it
+  function void restart_deal();
+    bit [65:0] entry = lane_queue[0][0];
+    sby_tb_format_t new_fmt = entry[6:0];
+    for (int l = 0; l < active_lanes; l++)
+    if (lane_queue[l][0][64:0] != entry[64:0])
+      tb_fail($sformatf(
+              "format markers differ: lane %0d %016h, lane 0 %016h",
+              l,
+              lane_queue[l][0][63:0],
+              entry[63:0]
+              ));
+    for (int l = 0; l < active_lanes; l++) void'(lane_queue[l].pop_front());
+    if (new_fmt.lane_code == 2'd3) tb_fail($sformatf("format marker %016h", entry[63:0]));
+    if (new_fmt == fmt) begin
+      if (test_marker_sets >= link.stops)
+        tb_fail($sformatf(
+                "format marker repeats the current format (%s) and no link test was stopped",
+                fmt_str(
+                    fmt
+                )
+                ));
+      test_marker_sets++;
+    end else begin
+      if (!sb.format_was_written(new_fmt))
+        tb_fail($sformatf("format marker %016h holds a format never written", entry[63:0]));
+      fmt = new_fmt;
+      active_lanes = lanes_of_code(fmt.lane_code);
+      markers_seen++;
+      sb.set_format(fmt);
+    end
+    next_lane = 0;
+    drop_outside_markers();
+    for (int l = active_lanes; l < LANE_PORTS; l++)
+    if (lane_queue[l].size() != 0)
+      tb_fail($sformatf("lane %0d holds blocks after it left the deal", l));
+  endfunction
+
+  // A test lane outside the current format closes its test with a marker of
+  // that format, which is not part of any deal. Blocks of a later deal may
+  // already wait behind them.
+  function void drop_outside_markers();
+    for (int l = active_lanes; l < LANE_PORTS; l++)
+    while (lane_queue[l].size() > 0 && lane_queue[l][0][65] &&
+           sby_tb_format_t'(lane_queue[l][0][6:0]) == fmt)
+    void'(lane_queue[l].pop_front());
+  endfunction
+
   function void check_empty();
+    link.check_done();
+    if (test_marker_sets != link.stops)
+      tb_fail($sformatf(
+              "%0d link tests stopped, %0d sets of format markers closed one",
+              link.stops,
+              test_marker_sets
+              ));
     foreach (lane_queue[l])
     if (lane_queue[l].size() != 0)
       tb_fail($sformatf(

@@ -88,6 +88,8 @@ class sby_tb_scoreboard;
     shadow[ADDR_EOC_WATERMARK] = 192;
     shadow[ADDR_SERVICE_PERIOD] = 8;
     shadow[ADDR_POWER] = 1;
+    shadow[ADDR_LINK_TEST] = 0;
+    shadow[ADDR_LINK_WORD] = 0;
     value_from.delete();
     value_held.delete();
     foreach (shadow[addr]) begin
@@ -115,7 +117,8 @@ class sby_tb_scoreboard;
   endfunction
 
   // Numeric registers compare the whole written word with their range, and
-  // only FORMAT and POWER ignore the bits above their fields
+  // only FORMAT, POWER and LINK_TEST ignore the bits above their fields.
+  // INJECT reads as 0.
   static function int clamp(int addr, int data);
     int word = data & 'hFFFF;
     case (addr)
@@ -127,6 +130,8 @@ class sby_tb_scoreboard;
       ADDR_EOC_WATERMARK: return (word > 512) ? 512 : word;
       ADDR_SERVICE_PERIOD: return (word < 1) ? 1 : (word > 255) ? 255 : word;
       ADDR_POWER: return word & 1;
+      ADDR_LINK_TEST: return word & 'h7;
+      ADDR_LINK_WORD: return word;
       default: return 0;
     endcase
   endfunction
@@ -138,6 +143,7 @@ class sby_tb_scoreboard;
     value_held[addr].push_back(shadow[addr]);
     if (addr == ADDR_FORMAT) format_history.push_back(shadow[addr]);
     if (addr == ADDR_LANES) lanes_history.push_back(shadow[addr]);
+    link.on_write(addr, data, cycle + 2, shadow[ADDR_LANES]);
   endfunction
 
   // Configuration registers, unmapped addresses and the ID code; counters

@@ -19,6 +19,7 @@ module sby_tb_serializer #(
   bit previous_rst_n;
   bit held;
   bit [64:0] held_block;
+  int test_block;
   int first_cycles = 4;  // cycles seen since the last reset ended, up to 4
 
   initial begin
@@ -33,6 +34,7 @@ module sby_tb_serializer #(
   always @(negedge i_clk) begin
     if (phase < 0) phase = timing_rng.below(4);
     ready_now = (cycle % 4 == longint'(phase)) && (cycle - last_ready >= 4) && !ser_hold &&
+        !ser_hold_lane[LANE] &&
         !timing_rng.percent(ser_stall_percent);
     if (ready_now) last_ready = cycle;
     o_ready <= ready_now;
@@ -94,9 +96,12 @@ module sby_tb_serializer #(
       held = !ready_now;
       held_block = {i_ctrl, i_data};
     end
+    if (i_rst_n) link.observe(LANE, i_valid, ready_now, i_ctrl, i_data, cycle);
     if (i_valid && ready_now) begin
       blocks_taken++;
-      reasm.take(LANE, i_ctrl, i_data, cycle);
+      test_block = link.take(LANE, i_ctrl, i_data, cycle);
+      if (test_block != sby_tb_link_monitor::TEST_BLOCK)
+        reasm.take(LANE, i_ctrl, i_data, cycle, test_block == sby_tb_link_monitor::TEST_END);
     end
     previous_rst_n = i_rst_n;
   end

@@ -301,7 +301,7 @@ module sby_tb_tests (
 
   task automatic test_regs();
     int reset_values[int];
-    int unmapped[] = '{'h08, 'h0F, 'h1B, 'h1E, 'h20, 'h7F, 'h80, 'hFF};
+    int unmapped[] = '{'h0A, 'h0F, 'h1B, 'h1E, 'h20, 'h7F, 'h80, 'hFF};
     int data;
     int burst[] = '{'h00, 'h01, 'h02, 'h03, 'h04, 'h05, 'h06, 'h07, 'h1F, 'h1A};
 
@@ -315,6 +315,8 @@ module sby_tb_tests (
         'h05: 192,
         'h06: 8,
         'h07: 1,
+        'h08: 0,
+        'h09: 0,
         'h10: 0,
         'h11: 0,
         'h12: 0,
@@ -360,12 +362,14 @@ module sby_tb_tests (
     write_expect(ADDR_SERVICE_PERIOD, 8, 8);
     write_expect(ADDR_POWER, 0, 0);
     write_expect(ADDR_POWER, 1, 1);
+    write_expect('h09, 'hBEEF, 'hBEEF);
+    write_expect('h09, 0, 0);
 
     // Read-only and unmapped writes are ignored
     write_expect(ADDR_CHIP_ID_CODE, 'h1234, 'h5B01);
     write_expect(ADDR_IN_FLIGHT, 'h0005, 0);
     write_expect(ADDR_CHIP_STATUS, 'h0000, 1);
-    write_expect('h08, 'hFFFF, 0);
+    write_expect('h0A, 'hFFFF, 0);
 
     // Trigger counter
     sb.gen.occupancy = 1e-4;
@@ -2328,6 +2332,8 @@ module sby_tb_tests (
   `include "sby_tb_tests_meet_exact.svh"
   `include "sby_tb_tests_review.svh"
   `include "sby_tb_tests_probe.svh"
+  `include "sby_tb_tests_link_patterns.svh"
+  `include "sby_tb_tests_link.svh"
 
   // MAIN
   initial begin
@@ -2389,6 +2395,8 @@ module sby_tb_tests (
         if (!found) run_meet_test(test_name, found);
         if (!found) run_review_test(test_name, found);
         if (!found) run_probe_test(test_name, found);
+        if (!found) run_link_pattern_test(test_name, found);
+        if (!found) run_link_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase
