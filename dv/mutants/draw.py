@@ -2,7 +2,8 @@
 """Draws mutant lines once with shuf and picks each fault from a fixed operator list.
 
 Appends rows to dv/mutants/mutants.tsv; rows already there are kept.
-Usage: draw.py COUNT SEED FILE:TEST [FILE:TEST ...]
+Usage: draw.py COUNT SEED FILE[@REV]:TEST [FILE[@REV]:TEST ...]
+With @REV only the lines changed or added since git revision REV are drawn.
 """
 import os
 import re
@@ -58,7 +59,15 @@ def main():
     seed = sys.argv[2]
     pairs = [a.split(":") for a in sys.argv[3:]]
     pool = []
-    for path, test in pairs:
+    for spec, test in pairs:
+        path, _, rev = spec.partition("@")
+        changed = None
+        if rev:
+            diff = subprocess.run(["git", "diff", "-U0", rev, "--", path],
+                                  capture_output=True, text=True, check=True).stdout
+            changed = set()
+            for start, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+                changed.update(range(int(start), int(start) + int(length or 1)))
         with open(path) as f:
             in_checks = False
             for number, line in enumerate(f, 1):
@@ -70,7 +79,7 @@ def main():
                         in_checks = False
                     continue
                 found = candidate(line)
-                if found:
+                if found and (changed is None or number in changed):
                     kind = "control" if CONTROL.search(line) else "data"
                     pool.append(f"{path}\t{number}\t{test}\t{kind}")
     rows = []
