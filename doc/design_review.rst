@@ -6,7 +6,11 @@ requirements and the plan (findings 1 to 10), and a second time later by
 reading the plan and the requirements (findings 11 to 15). Findings 16 to 20
 come from a review of the change that stores each entry once between the EoC
 buffer's SRAM read register and the builder's select, worked through its plan
-before the RTL was written. Each finding below
+before the RTL was written. Finding 21 is the registered view that took
+the loop from the EoC view to the builder's pop off zero slack. Findings 22
+to 26 come from a review of the link test patterns, worked through their
+plan before the RTL was written by a reviewer who had only the requirements
+and the plan. Each finding below
 was worked as a concrete case. The table gives the case, its severity, the
 fix now in the design, and the test or run that covers it. Test names are
 those of ``make test`` (``top_`` tests in ``dv/tests/top_tests.txt``,
@@ -235,3 +239,82 @@ under ``dv/formal`` and its task in the ``.sby`` file.
      - Accepted. The loss is stated in the microarchitecture and measured.
      - ``unit_eoc_buffer`` (drains of 120, 255 and 380 regions from a full
        store, at most one empty-view cycle each)
+   * - 21
+     - The loop from the EoC view to the builder's pop closes at zero slack:
+       +0.001 ns for the builder and +0.018 ns for the EoC buffer in
+       ``make unit-timing`` after sizing, and in the EoC buffer's layout
+       -0.22 ns on the pop input and -0.03 ns on the view's payload bits.
+       A loop that only closes at zero in every view is not pipelined for
+       its clock.
+     - high
+     - The ring registers the view's ordering fields, its valids and the
+       empty flag. It forms the ordering fields of head + 0 to head + 7 from
+       its slots and the cycle's appends, and the late pop picks which four
+       load the view, as it picks the head and the count. The payload keeps
+       the 12:1 mux from the head flops. The view got 2.4 ns, the pop input
+       2.1 ns, and the builder's select 6.0 ns instead of 5.5 ns.
+     - ``make unit-timing`` (+0.236 ns for the builder and +0.274 ns for the
+       EoC buffer after sizing), the layouts of both units in ``make pnr``
+       (README), ``entry_ring/prove`` (the view flops equal the view mux of
+       the head flops), ``unit_eoc_buffer`` (1.0 rows per cycle as before)
+       and ``top_utilization``
+   * - 22
+     - Idle chip, one lane. A ``LINK_TEST`` write enables the framer's
+       branch, but nothing wakes the distributor, which owns the start, so
+       the test starts only when a later event arrives, and a stop on an idle
+       chip sends no marker.
+     - high
+     - The distributor compares ``LINK_TEST`` and ``LINK_WORD`` with its
+       registered copy and requests its clock while they differ or a
+       test-start block or marker is owed. The power controller ORs the
+       requests, so the branch is on from the cycle the register changes.
+     - ``top_link_start_stop_idle`` (start and stop at one and four lanes on
+       an idle chip, test-start blocks in S + 2, markers after T + 1, the
+       distributor's clock off before the write) and ``top_power_low_occ``
+       and ``top_power_low_occ_four_lanes`` with the test off
+   * - 23
+     - Four lanes in effect, a stream in flight, framer 2 holds a block
+       behind a stalled serializer. ``LANES`` = 1, then a test on lane 0 and
+       a stop. Only lane 0 sends a marker, the deal restarts at lane 0, and
+       no receiver rule can put the held block back in order.
+     - high
+     - At the stop every lane of the format in effect sends a marker after
+       the blocks it holds, and the deal restarts at lane 0 when all of them
+       are queued, even inside a stream.
+     - ``top_link_held_block`` (every hit reassembled by a receiver that
+       restarts its round robin on the markers), ``top_link_in_stream`` and
+       ``lane_distributor/prove`` (``a_test_restart``, with test starts and
+       stops as free inputs)
+   * - 24
+     - Test lanes 2 and 3 outside a two-lane format, serializer 3 stalled
+       for thousands of cycles at the stop. The deal waits for lane 3's
+       marker, the data lanes send idles and the empty-event latency runs
+       far past 64 cycles.
+     - medium
+     - The deal waits only for the lanes of the format in effect. A test
+       lane outside it sends its marker and powers down after it is taken.
+       Only a format change that brings the lane back waits for its marker.
+     - ``top_link_outside_format`` (an empty event leaves 27 cycles after its
+       trigger while lane 3 is held for 3,431 cycles) and
+       ``lane_distributor/readback`` (``a_stop_progress``)
+   * - 25
+     - Two ``INJECT`` writes ten cycles apart while serializer 1 stalls.
+       Lane 1 loads no block in between, so the plan gives one flip, none or
+       two. A self-synchronizing checker also counts three errors for one
+       flip.
+     - low
+     - One pending flag per test lane, set by ``INJECT`` and taken by the
+       next pattern block that the lane starts to present. Writes that meet
+       on a set flag make one flip. The specification gives the errors that
+       each kind of checker sees.
+     - ``top_link_inject_held``, ``top_link_inject`` (flips counted against
+       the model) and the model's self-test of the three error positions
+   * - 26
+     - A ``LINK_WORD`` write during a fixed-word test switches each lane at
+       a different, unmarked block, so a checker reports errors on a clean
+       link.
+     - low
+     - The test-start block carries the word, and a ``LINK_WORD`` write
+       during a fixed-word test is a change with a new test-start block on
+       each test lane.
+     - ``top_link_word_change`` and ``top_link_change_stalls``

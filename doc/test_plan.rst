@@ -122,6 +122,21 @@ Features and tests
    * - Format change, markers and lane power-down
      - ``top_format_backlog``, ``top_lane_change``, ``top_lane_change_64``
      - ``format_changes_cg``, ``lane_power_cg``
+   * - Link test patterns, pattern changes and INJECT
+     - ``top_link_patterns_one_lane``, ``top_link_patterns_two_lanes``,
+       ``top_link_patterns_four_lanes``, ``top_link_inject``,
+       ``top_link_pattern_change``, ``top_link_word_change``
+     - ``link_tests_cg``, ``link_injects_cg``
+   * - Link test starts and stops, changes, injection, and the data,
+       registers, clear and reset during a test
+     - ``top_link_start_stop_idle``, ``top_link_in_stream``,
+       ``top_link_held_block``, ``top_link_restart_held``,
+       ``top_link_outside_format``, ``top_link_inject_held``,
+       ``top_link_change_stalls``,
+       ``top_link_lanes_write``, ``top_link_clear``, ``top_link_reset``,
+       ``top_link_readback_full``, ``top_link_stop_before_start``,
+       ``top_link_start_meets_markers``
+     - ``link_cases_cg``
    * - Clear
      - ``top_clear_mid``, ``top_clear_meets``, ``top_clear_table_full``,
        ``top_clear_busy_units``, ``top_clear_event_end``
@@ -188,6 +203,17 @@ requirement of their own.
      - a hit, the event order or the NS rule is wrong, a trigger is refused,
        or fewer than 8 events are outstanding in a window (no figure is
        checked)
+   * - Clock-enabled flops during a four-lane PRBS31 test at 1e-6, one
+       trigger per 80 cycles on average
+     - ``top_link_power_prbs31``
+     - the test does not span the 24,000-cycle window, or an event, a
+       refusal or a lane check is wrong after the stop (no figure is
+       checked)
+
+During a link test no event leaves, so in ``top_link_power_prbs31`` the
+trigger table fills after about 64 triggers and the later ones are refused.
+The figure is therefore that of a full table waiting behind the test. The
+test stops when the window closes, and the events leave after it.
 
 The readout pace is read at the column-bus ports. An event's cost in a group
 runs from its trigger strobe, or from the group's last status answer or beat
@@ -506,6 +532,125 @@ reaches the units counts as sent before it.
        in force, or not in the 80 cycles after t while the lanes are held;
        every event whole
 
+Link test starts, stops and meetings
+------------------------------------
+
+These tests place the starts, stops, changes and injections of a link test
+on the cycles that the specification names, with the chip idle, inside a
+stream, and against held serializers. A testbench record of the lanes
+gives, per lane, every block other than idle with the cycle in which the
+lane starts to present it and the cycle in which it is taken, and the
+cycles of every change of ``o_lane_pd``. The expected pattern blocks come
+from a generator written in the test from the specification's definitions,
+checked against the blocks that the specification quotes. Every test also
+runs the scoreboard, so every hit is rebuilt through the receiver model.
+
+The cycle of a write is taken from the command port. A write whose last
+symbol is in cycle t is applied at the second edge after it, so the
+register holds the value from cycle t + 2. This is S for a start on an idle
+chip, T for a stop, C for a change and A for an injection.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - test
+     - stimulus
+     - expected at the ports
+   * - ``top_link_start_stop_idle``
+     - idle chip (no column, trigger or lane activity for 40 cycles),
+       starts and stops at one lane, four test lanes with one lane in
+       effect, four lanes in effect, and one test lane with four in effect
+     - the distributor clock off before the write; every test-start block
+       presented in S + 2 with the code and LINK_WORD; a powered-down test
+       lane with ``o_lane_pd`` low from S + 1; the first two PRBS7 blocks
+       as quoted; a test lane's last pattern block is the one presented in
+       T + 1 and its marker follows the cycle that block is taken; a lane
+       without a pattern presents its marker in T + 2; a test lane outside
+       the format powers down only after its marker is taken
+   * - ``top_link_in_stream``
+     - four lanes held while 20 triggers build a stream, a PRBS15 test
+       written, 60 more triggers and four reads, then the lanes released
+     - at most two data blocks after S before each test-start block;
+       TRIG_REFUSED equals the refusals seen at the ports (at least one);
+       the read-backs after every marker and in order; a stream with
+       blocks on both sides of the test
+   * - ``top_link_held_block``
+     - four lanes in effect, lane 2 held with a data block, LANES = 1
+       written, a PRBS23 test on lane 0, a stop, lane 2 released 300
+       cycles later
+     - the test on lane 0 only; lanes 1 to 3 send at most their held
+       blocks and a four-lane marker; lane 2's held block before its
+       marker; every hit rebuilt
+   * - ``top_link_restart_held``
+     - as ``top_link_held_block``, with a PRBS7 test written right after
+       the stop while lane 2 still holds two data blocks, lane 2 released
+       200 cycles later, then a second stop
+     - no second test-start block while lane 2 holds; after release, lane
+       0 sends it right after its marker and only after lane 2 took a held
+       block; lanes 1 to 3 send one marker per test, with nothing between,
+       and the second in T + 2
+   * - ``top_link_outside_format``
+     - two lanes in effect, LANES = 4, a PRBS31 test, LANES = 2 during it,
+       lane 3 held from before the stop for about 3,500 cycles
+     - an empty event within 64 cycles of its trigger after the stop, and
+       IN_FLIGHT 0 while lane 3 holds; lane 3's marker only after release
+       and its power-down after the marker is taken; lanes 2 and 3 low
+       power-down from S + 1
+   * - ``top_link_inject_held``
+     - INJECT outside a test; four single injections in a PRBS7 test,
+       spaced to fall on every serializer phase; two injections ten cycles
+       apart while lane 2 is held; one while lane 1 is held, then a stop;
+       INJECT with a change to the clock pattern
+     - nothing outside a test; bit 63 inverted on exactly the pattern
+       blocks that a lane starts to present from A + 1 on, one per set
+       flag, so one flip on lane 2 for the two writes; no flip on lane 1
+       before its marker; no flip after the change; LINK_TEST reads the
+       code alone
+   * - ``top_link_change_stalls``
+     - fixed-word test with 30 % serializer stalls, LINK_WORD changed,
+       written again with the same word, a change to PRBS7, LINK_WORD
+       changed under PRBS7, a change to the block counter
+     - one test-start block per change with the code and word held in C,
+       none for the same word or for LINK_WORD under PRBS7, each new
+       pattern from its seed, the last block of the old setting the one
+       presented in C (or in C + 1 after a take in C)
+   * - ``top_link_lanes_write``
+     - a test on lane 0 with LANES = 4 written during it, then a test on
+       four lanes with LANES = 1 written during it, triggers in both
+     - lanes 1 to 3 stay powered down in the first test; the first stream
+       after it brings the four-lane marker; all four lanes keep their
+       pattern in the second test, and one lane is in effect after it
+   * - ``top_link_clear``
+     - a PRBS23 test on four lanes, 20 triggers at 1e-3 and a read, a
+       clear, five more triggers, the stop
+     - ``o_mat_clear`` during the test; every data and read-back block
+       after the test; the 20 events whole, then at most one cut, then at
+       least 15 tag-and-marker events; the later events whole
+   * - ``top_link_reset``
+     - a reset of one cycle, and of six, during a test with lane 1 held,
+       then sync, a read of LINK_TEST, a LINK_WORD write and read and a
+       LINK_TEST write
+     - LINK_TEST reads 0 and LINK_WORD the new word; no marker and no block
+       on lanes 1 to 3 after the reset; lane 0 sends the read-backs, then
+       the new test on lane 0 alone
+   * - ``top_link_readback_full``
+     - six reads during a PRBS7 test on four lanes
+     - the first four answered after the test, the last two dropped, and
+       READBACK_DROPPED reads 2
+   * - ``top_link_stop_before_start``
+     - all serializers held, a test started and stopped 20 cycles later;
+       then framers filled with data blocks, a test started and stopped
+     - each lane sends its held test-start block and then the marker; with
+       two data blocks held, each lane sends them and the marker alone
+   * - ``top_link_start_meets_markers``
+     - four lanes in effect and held, eight one-block streams filling the
+       framers, LANES = 1 and a ninth stream, then a test written and the
+       lanes released
+     - every lane sends its two data blocks and the one-lane marker, lane 0
+       then its test-start block and the test, lanes 1 to 3 power down, and
+       the ninth stream leaves after the test
+
 Command port and triggers
 -------------------------
 
@@ -554,10 +699,10 @@ Registers and read-back
      - bins
      - sampled
    * - ``register_access_cg.read``
-     - each of the 20 mapped addresses, unmapped
+     - each of the 22 mapped addresses, unmapped
      - every decoded read
    * - ``register_access_cg.written``
-     - each of the 8 configuration registers and 9 counters, read-only,
+     - each of the 10 configuration registers and 9 counters, read-only,
        unmapped
      - every decoded write
    * - ``register_clamps_cg.kind``
@@ -701,6 +846,92 @@ Lanes
    * - ``format_changes_cg`` field changes
      - hit-map mode, ToT enable and chip-ID enable changed
      - every format marker on lane 0
+
+Link test patterns
+------------------
+
+The lane monitor of the testbench checks every test in every top test. On
+each lane it finds the test-start block, compares every pattern block with
+the C model's block of that code and word, counted from the start block, and
+ends the test at the lane's format marker. It predicts each flip from the
+INJECT writes and the cycles in which the pattern blocks start to be
+presented, so a flip on the wrong block fails at once. A PRBS test also runs
+the C model's self-synchronizing checker, which must count three errors per
+flip. Test blocks are kept from the reassembler, and the marker that ends a
+test goes to it as a marker that keeps the format.
+
+The monitor fails the test on an idle or read-back block between a start
+block and its marker, on a start block with stray bits or a setting that the
+registers did not hold, on a start block after the marker that closed the
+lane's test, and on a data block equal to the first pattern blocks of the
+running test before its start block. A lane left between its start block and
+its marker at the end of a test also fails.
+
+The tests run on an idle chip, with one stream before and six events after
+each test, so the deal is checked to restart at lane 0. On every start and
+stop they also check the idle-chip timing: each test lane presents its
+start block in cycle S + 2, and its marker right after the serializer takes
+the pattern block that it presents in cycle T + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - test
+     - stimulus
+     - checked
+   * - ``top_link_patterns_one_lane``, ``top_link_patterns_two_lanes``,
+       ``top_link_patterns_four_lanes``
+     - each code 1 to 7 in turn with a random LINK_WORD, 30 % serializer
+       stalls, stopped after 300 pattern blocks on every test lane
+     - every pattern block, one start block and one marker per lane and
+       code, no flip
+   * - ``top_link_inject``
+     - PRBS31 on two lanes, one INJECT, then two INJECT writes ten cycles
+       apart while lane 1 is held, a LINK_TEST read during the test, then
+       INJECT outside a test followed by a PRBS7 test
+     - three flips on lane 0 and two on lane 1, each on the predicted
+       block, the read-back block after the test with the code and INJECT
+       as 0, nothing at all on INJECT outside a test and no flip after it
+   * - ``top_link_pattern_change``
+     - PRBS15, PRBS23, PRBS15 with INJECT, block counter, a LINK_WORD write
+       during the counter, then fixed word, four lanes, 30 % stalls
+     - five start blocks per lane, each pattern from its seed, the fixed
+       word from the LINK_WORD write made during the counter, no flip
+   * - ``top_link_word_change``
+     - fixed word on four lanes with 30 % stalls, a new word, the same word
+       again, then two words written while every serializer is held
+     - a new start block per lane for each new word and none for the same
+       word, the test ends on the newest word, LINK_WORD reads it back
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - point
+     - bins
+     - sampled
+   * - ``link_tests_cg.pattern_x_lanes``
+     - each pattern code 1 to 7 with one, two and four test lanes
+     - every test lane at the end of a setting with pattern blocks
+   * - ``link_injects_cg.writes``
+     - INJECT outside a test, one INJECT write on a flipped block, and two
+       writes merged on one
+     - every INJECT write outside a test and every flipped block
+   * - ``link_cases_cg.kind``
+     - a stop while a lane outside its test holds a data block with ready
+       low, a test-start block on a lane outside the format in effect, a
+       test-start block after a format-change marker that came while the
+       start waited
+     - every cycle, at the ports
+
+For ``link_cases_cg`` a lane is in a test from its test-start block to its
+next format marker. The format in effect is that of the last marker taken
+on lane 0. The stop is the first cycle in which LINK_TEST holds off again
+after a write, two cycles after its last symbol. A start waits from the
+first cycle in which LINK_TEST holds a code until a test-start block is
+presented, and a marker that changes the format during that wait makes the
+third bin.
 
 Clear and reset
 ---------------

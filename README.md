@@ -25,7 +25,7 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
                │                                          │
                └─ read-back ──────────► lane_distributor ◄┘
                                               │
-                          lanes 0..3 ◄─ 4 x lane_framer
+                          lanes 0..3 ◄─ 4 x lane_framer + link_pattern
  power_ctrl: one clock gate per branch (27 branches)
 ```
 
@@ -50,6 +50,12 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
   power-down.
 - Clock gating on every branch through one wrapped gating cell, and
   triplicated configuration registers with voting and upset counting.
+- Link test patterns on the lanes that `LANES` selects, set by the
+  `LINK_TEST` and `LINK_WORD` registers: PRBS7, PRBS15, PRBS23 and PRBS31
+  (64 steps per block), a clock pattern, a fixed 16-bit word and a block
+  counter, each after a test-start control block, with format markers at
+  the stop and a one-bit error injection. Data, read-back blocks and
+  triggers wait behind the stopped deal and leave after the test.
 
 The specification is `doc/interface.rst`. The unit contracts are in
 `doc/microarchitecture.rst`, and the design-review findings with their tests
@@ -108,6 +114,11 @@ testbenches.
 | Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 3.44 % of 31,733 flops | at most 15 % | `make test` (`top_power_low_occ`) |
 | Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes | 3.44 % of 31,733 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
 | Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 35.5 % of 31,733 flops | none | `make test` (`top_power_high_occ`) |
+| Link test start and stop on an idle chip, one and four lanes, each test lane of four setups | test-start block presented in S + 2 on every test lane; marker in T + 2 on a lane without a pattern, and in the cycle after the pattern block presented in T + 1 is taken on a test lane (T + 2 to T + 5); the distributor's clock off before the write | S + 2 and T + 1, as the specification states | `make test` (`top_link_start_stop_idle`) |
+| Link pattern blocks checked block by block against the model, codes 1 to 7 on one, two and four lanes with serializer stalls | 2,119, 4,302 and 8,749 blocks, at least 301 per code and lane, no mismatch | no mismatch | `make test` (`top_link_patterns_one_lane`, `_two_lanes`, `_four_lanes`) |
+| Injected bit errors counted against the model | 3 and 2 flips on two lanes, two writes on a held lane merged into one, none outside a test; 7, 6, 6 and 7 flips on four lanes with held serializers | as the model predicts | `make test` (`top_link_inject`, `top_link_inject_held`) |
+| Empty-event latency after a stop while a test lane outside the format is held for 3,431 cycles | 27 cycles | at most 64 | `make test` (`top_link_outside_format`) |
+| Clock-enabled flops during a four-lane PRBS31 test, 1e-6, 1 MHz triggers | 49.1 % of 32,130 flops (81 triggers accepted, 251 refused, because nothing leaves during a test and the stages behind the stopped deal hold data) | none | `make test` (`top_link_power_prbs31`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-6 | tree smaller at all 4 points (40 events with hits per point) | tree never larger | `make test` (`top_tree_vs_plain_low_occ`) |
@@ -127,9 +138,9 @@ testbenches.
 | Event builder and the eight EoC buffers (without SRAM) | 144,008 cells (23,505 and 120,503), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,691 buffers), before placement | +3.78 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.68 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.236 ns (event builder, view to pop, met by the buffering alone) and +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next is the lane distributor at +0.39 ns (reset to lane power-down). Before sizing, with the reset cut, the event builder shows -0.251 ns and the EoC buffer +0.161 ns on the same paths, and the other 12 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
-| Connections through logic on both sides of a unit boundary | 39, each within 11.5 ns of driver plus receiver budget | all | `make unit-timing` |
-| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 88 connections, 84 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder and the builder's pop at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.236 ns (event builder, view to pop, met by the buffering alone) and +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.52 ns (reset to lane power-down), the registers at +0.54 ns and the power controller at +0.58 ns. Before sizing, with the reset cut, the event builder shows -0.251 ns and the EoC buffer +0.161 ns on the same paths, and the other 12 units +0.54 to +5.70 ns | at least 0 | `make unit-timing` |
+| Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget (the distributor's inject output to the framers' inject input among them) | all | `make unit-timing` |
+| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 92 connections, 88 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder and the builder's pop at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window | 5.50 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.2 mW at 1e-3 (36.4, 8.58, 2.74), 100 % of 862,599 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: 11 of 14 units pass on the current RTL and SDC (the event builder at two column groups among them); the EoC buffer is routed with no router DRC violation but misses setup at the slow corner by 0.22 ns; the stream assembler and the trigger manager have no layout on the current SDC (table below, known issues) | every unit passes | `make pnr` |
@@ -470,5 +481,24 @@ or a weakness found, with its reason. No test is in
   Debian packages, so a machine without them stops with "required tool ...
   is not available".
 - Later work from the requirements is not built: per-region ToT histograms,
-  a self-triggered mode, the aggregation input, parity on the EoC buffers, a
-  PRBS generator and a fine-time field.
+  a self-triggered mode, the aggregation input, parity on the EoC buffers and
+  a fine-time field.
+- During a link test with triggers running, the stages behind the stopped
+  deal hold data and keep their clocks on, so 49.1 % of flops are
+  clock-enabled in a four-lane PRBS31 test at 1e-6, and the trigger table
+  fills and refuses triggers. A test is meant for a chip without data taking.
+- The lane monitor predicts each test lane's flips and test lanes from the
+  register writes, taking the cycle in which the register holds the value
+  as the start. A start delayed by pending format markers with an
+  `INJECT` or a `LANES` write before it would be mispredicted, and no
+  test drives that case. A pattern block sent before its test-start block is
+  caught only if it equals the first or second block of that setting.
+- The lane distributor's formal checks follow block kinds, not pattern
+  content: the PRBS values, the counter, the fixed word and the block that
+  a flip lands on are checked in simulation only. No property bounds the
+  time for a test lane outside the format to send its marker and power
+  down.
+- A test-start block or marker that is queued but not yet taken is not seen
+  at the ports, so the tests force the cases of a start block not yet
+  queued only by filling the framers. No test drives an `INJECT` that
+  meets a pending stop marker.
