@@ -129,11 +129,11 @@ testbenches.
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.93 to 3.94 over seeds 1 to 3 (3.04 to 3.08 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 99.9 % (333 of 333 lines, 413 of 414 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded) | 90 % | `make coverage` |
-| Test plan cover points | 384 of 384 hit, none excluded | all hit or listed | `make coverage` |
-| Planted faults | 28 of 30 killed; M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
+| Line and branch coverage of the RTL (Verilator's points) | 99.8 % (376 of 377 lines, 465 of 466 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
+| Test plan cover points | 425 of 425 hit, none excluded | all hit or listed | `make coverage` |
+| Planted faults | 37 of 39 killed (29 rows of the earlier draw, M32 gone with its line, and 10 rows over the link test lines); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 32 of 32 tasks pass (10 unbounded proofs, 11 bounded at depth 4 to 16, 11 covers) | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 15.9 minutes on the 8 cores beside two layouts using 4 threads each and a power run (lint 9 s, elab 9 s, test 499 s, mutants 316 s, formal 98 s, coverage 22 s); 165 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 165 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 27 minutes on the 8 cores beside three layouts using 3 threads each and a whole-block synthesis (lint 11 s, elab 11 s, test 924 s, mutants 511 s, formal 137 s, coverage 25 s); 194 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 194 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 243,834 cells, 28,055 flops, 5.88 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 144,008 cells (23,505 and 120,503), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,691 buffers), before placement | +3.78 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.68 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
