@@ -134,10 +134,10 @@ testbenches.
 | Planted faults | 37 of 39 killed (29 rows of the earlier draw, M32 gone with its line, and 10 rows over the link test lines); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 32 of 32 tasks pass (10 unbounded proofs, 11 bounded at depth 4 to 16, 11 covers) | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 27 minutes on the 8 cores beside three layouts using 3 threads each and a whole-block synthesis (lint 11 s, elab 11 s, test 924 s, mutants 511 s, formal 137 s, coverage 25 s); 194 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 194 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
-| Whole block: cells, flops, area | 243,834 cells, 28,055 flops, 5.88 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
-| Event builder and the eight EoC buffers (without SRAM) | 144,008 cells (23,505 and 120,503), from 192,465 (123,006 and 69,459) with the builder's entry queues | under 140,000 | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (25,691 buffers), before placement | +3.78 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.68 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
-| Triplicated flops left after synthesis | 1,743 = 3 x 581 protected bits | 3 per bit | `make synth` |
+| Whole block: cells, flops, area | 239,976 cells, 28,604 flops, 5.98 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
+| Event builder and the eight EoC buffers (without SRAM) | 133,876 cells (23,494 and 110,382), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (23,741 buffers), before placement | +3.58 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.08 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
+| Triplicated flops left after synthesis | 1,800 = 3 x 600 protected bits (the link test registers add 19) | 3 per bit | `make synth` |
 | Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.236 ns (event builder, view to pop, met by the buffering alone) and +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.52 ns (reset to lane power-down), the registers at +0.54 ns and the power controller at +0.58 ns. Before sizing, with the reset cut, the event builder shows -0.251 ns and the EoC buffer +0.161 ns on the same paths, and the other 12 units +0.54 to +5.70 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget (the distributor's inject output to the framers' inject input among them) | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 92 connections, 88 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder and the builder's pop at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
@@ -149,17 +149,17 @@ The cells per unit of the last `make synth` (typical-library areas) are:
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
-| EoC buffer (without its SRAM) | 8 | 120,503 | 49.4 % | 16,312 | 1,849,109 |
-| stream assembler | 1 | 39,437 | 16.2 % | 2,272 | 512,216 |
-| event builder | 1 | 23,505 | 9.6 % | 1,536 | 282,491 |
-| column sequencer | 8 | 21,160 | 8.7 % | 1,712 | 303,901 |
-| trigger manager | 1 | 12,101 | 5.0 % | 1,594 | 220,633 |
+| EoC buffer (without its SRAM) | 8 | 110,382 | 46.0 % | 16,472 | 1,872,125 |
+| stream assembler | 1 | 39,323 | 16.4 % | 2,272 | 507,532 |
+| event builder | 1 | 23,494 | 9.8 % | 1,536 | 284,587 |
+| column sequencer | 8 | 20,777 | 8.7 % | 1,712 | 294,813 |
+| trigger manager | 1 | 12,095 | 5.0 % | 1,594 | 220,482 |
 | skid buffer | 4 | 9,404 | 3.9 % | 2,306 | 189,247 |
-| ToT packer | 1 | 5,844 | 2.4 % | 549 | 86,297 |
-| hit-map encoder | 1 | 5,265 | 2.2 % | 593 | 81,081 |
-| registers | 1 | 3,116 | 1.3 % | 409 | 48,391 |
-| lane framer | 4 | 1,789 | 0.7 % | 528 | 45,784 |
-| lane distributor | 1 | 882 | 0.4 % | 135 | 14,738 |
+| lane framer (with its pattern generator) | 4 | 7,895 | 3.3 % | 812 | 116,667 |
+| ToT packer | 1 | 5,661 | 2.4 % | 549 | 83,937 |
+| hit-map encoder | 1 | 5,097 | 2.1 % | 593 | 79,985 |
+| registers | 1 | 3,608 | 1.5 % | 467 | 55,772 |
+| lane distributor | 1 | 1,412 | 0.6 % | 182 | 22,295 |
 | block splitter | 1 | 533 | 0.2 % | 72 | 8,265 |
 | command decoder | 1 | 203 | 0.1 % | 37 | 3,638 |
 | power controller | 1 | 86 | 0.0 % | 0 | 1,368 |
@@ -282,14 +282,6 @@ or a weakness found, with its reason. No test is in
   shorts while global routing showed no overflow, and its sixth pass with 0.
   No layout covers the eight-group builder, whose select spans six more
   groups.
-- The event builder and the eight EoC buffers are 144,008 cells in
-  `make synth`, above the 140,000 aimed at for this change. The builder fell
-  from 123,006 to 23,505 cells, but each EoC buffer grew by about 6,400
-  cells, most of it the four 12:1 view muxes of its entry ring. A banked
-  view (one row of each of four banks, then a rotation) took about 780
-  cells per buffer off in `make unit-timing`, but it needs a multiple of four
-  ring entries, which put the SRAM round trip of the reduced formal buffer
-  past the time limit of its deep tasks, so it was not kept.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
   In `make unit-timing` it shows -0.251 ns on the ABC netlist and +0.236 ns
@@ -308,9 +300,9 @@ or a weakness found, with its reason. No test is in
   order must be carried into the SDC by hand, and no check ties the two.
 - Whole-block timing is before placement, with zero wire length and an
   ideal clock (no clock tree, no gating-cell delay), so placement will use
-  part of the +3.78 ns. The figure `make synth` prints before buffering is
+  part of the +3.58 ns. The figure `make synth` prints before buffering is
   not a timing result. The cell count depends on how ABC is split (535,256
-  cells flat, 243,834 one unit at a time).
+  cells flat for an earlier RTL, 239,976 one unit at a time).
 - Unit timing is before placement, without wire load or clock latency. It
   times the reset input only after sizing, when the reset is buffered. In
   layout a unit's own clock latency counts against its outputs.
