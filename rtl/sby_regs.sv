@@ -90,7 +90,7 @@ module sby_regs
   logic hit_limit_trunc_r;
   logic cmd_error_r;
   logic [SEU_COUNT_W-1:0] trig_seu_r;
-  logic event_in;  // a status event at the ports, but the two late ones
+  logic event_in;  // a status event at the ports
 
   logic [REG_DATA_W-1:0] rd_data;
   logic rb_valid_r;
@@ -326,8 +326,9 @@ module sby_regs
     end
   end
 
-  assign event_in = i_trig_refused || (i_eoc_overflow != '0) || (i_col_timeouts != '0) ||
-      (i_col_errors != '0) || i_cmd_error || (i_trig_seu != '0);
+  assign event_in = i_trig_accepted || i_trig_refused || (i_eoc_overflow != '0) ||
+      (i_col_timeouts != '0) || (i_col_errors != '0) || i_hit_limit_trunc || i_cmd_error ||
+      (i_trig_seu != '0);
 
   // COUNTER INCREMENTS
   always_comb begin
@@ -429,11 +430,7 @@ module sby_regs
     end
   end
 
-  // The accepted-trigger and hit-limit events arrive late from their units.
-  // The layout flow maps without ABC and keeps this OR chain as written, so
-  // they join it last.
-  assign o_clk_req = i_wr || i_rd || rb_valid_r || link_inject_r || event_in || inc_any ||
-      i_trig_accepted || i_hit_limit_trunc;
+  assign o_clk_req = i_wr || i_rd || rb_valid_r || link_inject_r || event_in || inc_any;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
