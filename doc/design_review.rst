@@ -254,10 +254,10 @@ under ``dv/formal`` and its task in the ``.sby`` file.
        the 12:1 mux from the head flops. The view got 2.4 ns, the pop input
        2.1 ns, and the builder's select 6.0 ns instead of 5.5 ns.
      - ``make unit-timing`` (+0.236 ns for the builder and +0.274 ns for the
-       EoC buffer after sizing), the layouts of both units in ``make pnr``
-       (README), ``entry_ring/prove`` (the view flops equal the view mux of
+       EoC buffer after sizing), ``entry_ring/prove`` (the view flops equal the view mux of
        the head flops), ``unit_eoc_buffer`` (1.0 rows per cycle as before)
-       and ``top_utilization``
+       and ``top_utilization``. No layout of either unit on the registered
+       view has finished yet (README known issues).
    * - 22
      - Idle chip, one lane. A ``LINK_TEST`` write enables the framer's
        branch, but nothing wakes the distributor, which owns the start, so

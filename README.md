@@ -133,7 +133,7 @@ testbenches.
 | Test plan cover points | 425 of 425 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 37 of 39 killed (29 rows of the earlier draw, M32 gone with its line, and 10 rows over the link test lines); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 32 of 32 tasks pass (10 unbounded proofs, 11 bounded at depth 4 to 16, 11 covers) | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 27 minutes on the 8 cores beside three layouts using 3 threads each and a whole-block synthesis (lint 11 s, elab 11 s, test 924 s, mutants 511 s, formal 137 s, coverage 25 s); 194 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 194 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 26.6 minutes on the 8 cores beside three layouts using 3 threads each (lint 12 s, elab 8 s, test 889 s, mutants 504 s, formal 159 s, coverage 25 s); 194 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 194 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 239,976 cells, 28,604 flops, 5.98 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 133,876 cells (23,494 and 110,382), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (23,741 buffers), before placement | +3.58 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.08 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
@@ -141,9 +141,9 @@ testbenches.
 | Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.236 ns (event builder, view to pop, met by the buffering alone) and +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.52 ns (reset to lane power-down), the registers at +0.54 ns and the power controller at +0.58 ns. Before sizing, with the reset cut, the event builder shows -0.251 ns and the EoC buffer +0.161 ns on the same paths, and the other 12 units +0.54 to +5.70 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget (the distributor's inject output to the framers' inject input among them) | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 92 connections, 88 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder and the builder's pop at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
-| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
-| Power, typical corner, before placement, 4,000-cycle window | 5.50 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.2 mW at 1e-3 (36.4, 8.58, 2.74), 100 % of 862,599 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: 11 of 14 units pass on the current RTL and SDC (the event builder at two column groups among them); the EoC buffer is routed with no router DRC violation but misses setup at the slow corner by 0.22 ns; the stream assembler and the trigger manager have no layout on the current SDC (table below, known issues) | every unit passes | `make pnr` |
+| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist (RTL before the registered EoC view and the link test, not run again) | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
+| Power, typical corner, before placement, 4,000-cycle window (RTL before the registered EoC view and the link test, not run again) | 5.50 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.2 mW at 1e-3 (36.4, 8.58, 2.74), 100 % of 862,599 cell pins annotated from the VCD | reported | `make power` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the EoC buffer on its registered view, the eight-group event builder and the stream assembler have no finished layout on the current RTL and SDC, nor has the lane framer with its pattern generator; the registers miss setup at the slow corner by 0.04 ns after two attempts; the lane distributor and the trigger manager pass on the current SDC, and seven units pass on the earlier SDC with unchanged budgets (table below, known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
 
@@ -173,34 +173,39 @@ block, which duplicates far more logic than a mapping per unit.
 The layouts of `make pnr` (extracted parasitics, propagated clocks, slacks
 in ns). Each row gives the RTL commit it was laid out from, the SDC it was
 signed off against, by the first eight digits of the SDC's SHA-1 as
-`syn/pnr.sh` records them, and the hold margin of its repair. `4651a8d6` is
-the current `syn/constraint.sdc`, and `655ffa8` holds the current RTL:
+`syn/pnr.sh` records them, and the hold margin of its repair. `449ec7b2` is
+the current `syn/constraint.sdc`, and `44e1da5` holds the current RTL. A
+unit whose RTL and port budgets have not changed since its layout keeps its
+row with the SDC it was signed off against:
 
 | unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time | RTL | SDC | hold margin | verdict |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| event builder, two column groups | 15,763 | 780 | +0.33 | +0.35 | +1.32 | +0.17 | 1 h 02 | 655ffa8 | 4651a8d6, laid out against 168b0cdc | 0.2 | pass |
-| EoC buffer, three SRAM macros | 21,672 | 1,070 | -0.22 | +0.64 | +0.81 | +0.15 | 1 h 46 | 655ffa8 | 4651a8d6, laid out against 76084b6c | 0.45 | FAIL |
-| ToT packer | 9,554 | 710 | +0.30 | +0.47 | +1.01 | +0.13 | 45 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
-| hit-map encoder | 9,227 | 710 | +2.18 | +0.46 | +3.04 | +0.11 | 43 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
-| column sequencer | 3,731 | 340 | +2.62 | +0.34 | +4.97 | +0.16 | 23 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
-| registers | 3,625 | 330 | +0.20 | +0.33 | +1.33 | +0.15 | 22 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
-| lane distributor | 1,347 | 180 | +0.42 | +0.33 | +0.77 | +0.10 | 11 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
-| block splitter | 927 | 140 | +4.36 | +0.24 | +5.32 | +0.19 | 7 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
-| lane framer | 893 | 160 | +0.46 | +0.34 | +0.79 | +0.11 | 8 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
-| command decoder | 312 | 130 | +0.75 | +0.34 | +2.07 | +0.18 | 2 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
-| power controller | 179 | 130 | +0.22 | +0.34 | +0.69 | +0.25 | 1 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
-| skid buffer | 43 | 130 | +1.00 | +0.26 | +1.79 | +0.20 | 1 min | 655ffa8 | 4651a8d6 | 0.2 | pass |
-| stream assembler | 32,153 | 1,320 | +2.52 | +0.46 | +4.61 | +0.18 | 3 h 17 | earlier | 511585a6 | 0.2 | not on the current SDC |
-| trigger manager | 14,518 | 870 | +0.19 | +0.40 | +1.24 | +0.20 | 1 h 28 | earlier | earlier | 0.2 | not on the current SDC |
+| registers | 4,064 | 350 | -0.04 | +0.37 | +1.30 | +0.15 | 33 min | 44e1da5 | 449ec7b2 | 0.2 | FAIL, second attempt -0.17 (known issues) |
+| lane distributor | 2,105 | 220 | +0.32 | +0.38 | +0.73 | +0.12 | 25 min | 44e1da5 | 449ec7b2 | 0.2 | pass |
+| lane framer (with its pattern generator) | in detailed routing (1,253 router violations in its second pass) when the run ended, no figure | | | | | | | 44e1da5 | 449ec7b2 | 0.2 | no layout |
+| trigger manager | 14,548 | 870 | +0.19 | +0.49 | +1.22 | +0.20 | 1 h 46 | 655ffa8, unchanged since | 449ec7b2, laid out against 4651a8d6 | 0.2 | pass |
+| ToT packer | 9,554 | 710 | +0.30 | +0.47 | +1.01 | +0.13 | 45 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
+| hit-map encoder | 9,227 | 710 | +2.18 | +0.46 | +3.04 | +0.11 | 43 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
+| column sequencer | 3,731 | 340 | +2.62 | +0.34 | +4.97 | +0.16 | 23 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
+| block splitter | 927 | 140 | +4.36 | +0.24 | +5.32 | +0.19 | 7 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
+| command decoder | 312 | 130 | +0.75 | +0.34 | +2.07 | +0.18 | 2 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
+| power controller | 179 | 130 | +0.22 | +0.34 | +0.69 | +0.25 | 1 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
+| skid buffer | 43 | 130 | +1.00 | +0.26 | +1.79 | +0.20 | 1 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
+| EoC buffer, three SRAM macros, registered view | in detailed routing (13,403 router violations in its third pass) when the run ended, no figure | | | | | | | bfa791d | 4ced7bb7 | 0.45 | no layout |
+| event builder, eight column groups | stopped at the start of detailed routing to free its slot, no figure | | | | | | | 655ffa8, unchanged since | 4ced7bb7 | 0.2 | no layout |
+| stream assembler | stopped in detailed routing after 2 h 20 (31,197 violations after the router's first pass) to free its slot | | | | | | | 655ffa8, unchanged since | 4651a8d6 | 0.2 | no layout on the current SDC |
 
-The event builder and the EoC buffer were laid out against earlier versions
-of the SDC of this RTL and signed off again against the current one with
-`syn/pnr.sh --signoff`, which changed only the EoC buffer's slow hold slack
-(+0.45 to +0.64 ns). The rows marked earlier come from layouts of an earlier
-commit, whose RTL differs from the current RTL only in simulation-only
-assertion sections, signed off against an SDC whose minimum delays did not
-compose (outputs held 0.2 ns, inputs assumed 0.5 ns). Their layouts are not
-kept, so they cannot be signed off again, and they were not laid out again.
+Earlier layouts that no longer sign anything off: the event builder at two
+column groups (15,763 cells, +0.33 ns slow setup on the view-to-pop path's
+earlier 5.5 ns budget), the EoC buffer before its view was registered
+(21,672 cells, -0.22 ns slow setup on its pop input) and the registers,
+lane distributor and lane framer before the link test (+0.20, +0.42 and
++0.46 ns slow setup). The stream assembler's last finished layout (32,153
+cells, +2.52 ns slow setup, 3 h 17) was signed off against SDC `511585a6`,
+whose minimum delays did not compose, and it is not kept. The layouts of
+the seven units above with unchanged budgets were not kept either, so they
+were not signed off again against the current SDC. The trigger manager's
+layout of the current RTL was signed off again with `syn/pnr.sh --signoff`.
 
 Every passing unit is routed with no unrouted net and no router DRC
 violation, and so is the EoC buffer. The EoC buffer's macros sit in a 40 um
@@ -259,29 +264,40 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass, so release 1.0 is not declared. The EoC
-  buffer with its entry ring misses setup at the slow corner by 0.22 ns, on
-  its pop input (`i_pop` to the ring's head). That run was made against an
-  SDC in which the pop input assumed a 0.2 ns minimum, so the hold repair
-  put a 0.64 ns delay cell behind `i_pop` on a path with 1.4 ns. The builder's
-  pop now holds 0.6 ns and the pop input assumes 0.5 ns, which needs no such
-  cell, but the layout was not run again. In the same layout the payload
-  bits of the view needed 5.03 ns of their 5.0 ns (a standalone OpenSTA read
-  of the final parasitics), after hold delay for the view's 0.6 ns hold at
-  the 0.45 ns margin, while the ordering bits kept +0.02 ns of their 3.6 ns.
-  This was the second attempt at the EoC buffer with its entry ring. The
-  first, on the earlier 3.0 ns view and 2.0 ns pop budgets, was stopped
-  after clock tree synthesis with the view at -0.40 ns. The best figure is
-  therefore -0.22 ns of setup at the slow corner, with no router DRC
-  violation and positive hold at both corners.
-- Layout coverage. The stream assembler (3 h 17 before) and the trigger
-  manager (1 h 28) were not laid out again on the current SDC, and their
-  earlier layouts are not kept for a new sign-off. The event
-  builder is laid out at two column groups. Its first router pass on the
-  sparser core ended with 10,799 violations, nearly all Metal2 spacing and
-  shorts while global routing showed no overflow, and its sixth pass with 0.
-  No layout covers the eight-group builder, whose select spans six more
-  groups.
+- Layout. `make pnr` does not pass, so release 1.0 is not declared. Three
+  layouts of the current RTL and SDC did not finish: the EoC buffer with its
+  registered view (still in detailed routing after 2 h 15, with 13,403 router
+  violations in its third pass, when the run ended), the event builder at
+  its full eight column groups (stopped at the start of detailed routing to
+  free a layout slot) and the stream assembler (stopped after 2 h 20 of
+  detailed routing, with 31,197 violations after the router's first pass,
+  to free a slot). The three ran together with other layouts and CI on the
+  eight cores, and the stream assembler alone took 3 h 17 before, so each
+  needs a layout slot of its own from the start of a run. The lane framer
+  with its pattern generator (7,895 cells for four framers in `make synth`)
+  was still in detailed routing when the run ended. No layout covers
+  the eight-group builder, whose select spans six more groups than the
+  earlier two-group layout.
+- `make netlist-sim` and `make power` were not run on the current RTL. The
+  netlist build takes about 9.8 GB and 35 minutes, and it was stopped to
+  keep memory for the layouts and CI beside it. Their figures in the table
+  are those of the RTL before the registered EoC view and the link test.
+- The `make synth` and `make unit-timing` figures were taken one commit
+  before the current RTL, which reorders the OR of the registers' clock
+  request for the layout. A Yosys equivalence check of the two versions of
+  `sby_regs` (`equiv_make`, `equiv_simple`, `equiv_induct`) proved every
+  output equal.
+- The registers miss setup at the slow corner by 0.04 ns after two
+  attempts, on the path from `i_hit_limit_trunc` (4.5 ns budget) to
+  `o_clk_req` (10.5 ns budget), which leaves 2.5 ns for the OR of every
+  status event in the clock request. The link test's inject strobe added
+  one term to that OR. The second attempt, on a copy of the RTL that joined
+  the two late events last in the OR, kept the same gate chain after the
+  flow's synthesis and missed by 0.17 ns, so that change was taken back.
+  The best figure is -0.04 ns, with no router DRC violation and positive
+  hold at both corners. A fix in the RTL would capture the status events
+  in flops on the ungated clock and request the branch's clock from those
+  flops, which costs a few always-clocked flops.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
   In `make unit-timing` it shows -0.251 ns on the ABC netlist and +0.236 ns
@@ -291,8 +307,8 @@ or a weakness found, with its reason. No test is in
   groups.
 - The EoC buffer's pop input has 2.1 ns and its registered view 2.4 ns. The
   view keeps room for the clock latency of the buffer's layout (1.06 ns at
-  the slow corner), its output wire and hold delay, but no layout has been
-  run on the registered view. `make unit-timing`, which has no clock
+  the slow corner), its output wire and hold delay, but no layout of the
+  registered view has finished. `make unit-timing`, which has no clock
   latency, shows +0.274 ns on the pop input (to the empty flag) after
   sizing, and +2.13 ns on the view.
 - The SDC picks the payload bits of the EoC view (`o_ent`, `i_ent`) by their
