@@ -19,10 +19,14 @@ declare -A unit_params=([event_builder_reduced]="NUM_GROUPS 2")
 # FLOORPLAN SIZING
 # The trigger manager's tag table read ports, the stream assembler's merge
 # shifters and the event builder's view selects did not route on the common
-# core, so they get a sparser one.
+# core, so they get a sparser one. So do the EoC buffer, whose registered view
+# adds the ordering fields of eight ring positions beside its four 12:1 view
+# muxes and the macro pins, and the lane framer, whose pattern generator holds
+# four 64-step XOR networks in about 2,000 cells. Both were still in detailed
+# routing with thousands of violations on the common core.
 core_utilization=0.45     # standard cell area over core area
 declare -A unit_utilization=([trigger_mgr]=0.30 [stream_assembler]=0.30 [event_builder]=0.30
-  [event_builder_reduced]=0.30)
+  [event_builder_reduced]=0.30 [eoc_buffer]=0.30 [lane_framer]=0.30)
 min_core_side=120         # um, the power ring and the stripes need room
 pin_spacing=1.6           # um of core edge per port bit, on all four sides
 sram_cell_area=93180.5    # um^2, the SRAM macro's Liberty area

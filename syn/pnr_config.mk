@@ -25,10 +25,11 @@ export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
 # The trigger manager's read multiplexers, the stream assembler's merge
-# shifters and the event builder's view selects routed with thousands of
+# shifters, the event builder's view selects, the EoC buffer's registered view
+# and the lane framer's 64-step XOR networks routed with thousands of
 # violations at the common density, so their cells are spread over a sparser
 # core.
-ifneq ($(filter trigger_mgr stream_assembler event_builder event_builder_reduced,$(SBY_UNIT)),)
+ifneq ($(filter trigger_mgr stream_assembler event_builder event_builder_reduced eoc_buffer lane_framer,$(SBY_UNIT)),)
 export PLACE_DENSITY = 0.42
 endif
 
