@@ -361,7 +361,8 @@ The first byte of a control block gives its type. Unused bits are zero.
      - zero
    * - register read-back
      - ``8'h02``
-     - bits 55:48 address, bits 47:32 data
+     - bits 55:48 address, bits 47:32 data, bits 11:0 the row and bin of a
+       ``HIST_DATA`` read (zero for any other read)
    * - format marker
      - ``8'h03``
      - bits 6:0 the new format: bit 0 tree mode, bit 1 ToT enable, bit 2
@@ -519,6 +520,121 @@ the chip as usual, and its truncated events leave after the test. A reset
 ends the test, since ``LINK_TEST`` resets to off, and no marker is sent for
 it.
 
+ToT histogram
+-------------
+
+For calibration the block counts, for each region of a window of 256
+regions, how many of its hit pixels carried each ToT value. Software reads
+the counts through the registers after a charge-injection scan, without
+decoding the streams. The stream itself is unchanged.
+
+Window and counts. The number of region (ccol, qrow) is
+``(ccol - 1) x 192 + qrow``, 0 to 9215. The window is the 256 region numbers
+from ``HIST_FIRST`` (0 to 8960), and a region's number less ``HIST_FIRST`` is
+its row, 0 to 255. Each row holds 16 counters of 12 bits, one per ToT value
+(bin 0 to 15). A counted region adds to the counter of bin v the number of
+its hit pixels whose ToT is v, so one region adds 0 to 16 to a counter and
+16 in all at most. A counter saturates at 4095 and stays there.
+
+What is counted. The histogram sees the regions that the event builder hands
+on to the encoder. A region is counted when it is handed on in a cycle in
+which ``HIST_CTRL.ENABLE`` is set and its number lies in the window in force
+in that cycle. So the regions dropped by the hit limit, by an end-of-column
+overflow or by a column timeout are never counted, and the histogram of a
+run equals the histogram of the regions of its decoded streams. The ToT is
+the region's own ToT, so ToT-off mode, which only drops the ToT field from
+the stream, counts the same. A region sent to finish an event after a clear
+command is counted like any other. While ``ENABLE`` is clear the histogram
+takes nothing and never holds the readout.
+
+Rate. The histogram counts at most one region every two cycles. It holds up
+to two beats of the builder, takes a beat whenever it holds fewer than two,
+and a beat with no region in the window is taken and dropped without
+occupying a place. While ``ENABLE`` is set the builder hands on a beat only
+when the encoder and the histogram can both take it, so a window that many
+regions of every event fall into holds the readout to one region in the
+window every two cycles, and a register read of ``HIST_DATA`` costs the
+counting one more cycle. The targets of the requirements (payload
+utilization, encoder rate and the clock-enabled fraction) are measured with
+``ENABLE`` clear.
+
+Reading the counts. ``HIST_ADDR`` holds a row (bits 11:4) and a bin (bits
+3:0). A read of ``HIST_DATA`` that gets a read-back block returns the
+counter that ``HIST_ADDR`` names and steps ``HIST_ADDR`` by one (4095 steps to
+0), so one write of ``HIST_ADDR`` and 4,096 reads give the whole histogram.
+Its read-back block carries that row and bin in bits 11:0, which are zero in
+every other read-back block, so a receiver files every count under its own
+bin even when reads are dropped. A ``HIST_DATA`` read that finds the
+read-back queue full is dropped and counted in ``READBACK_DROPPED`` like any
+other read. It does not step ``HIST_ADDR`` and does not disturb the counting.
+
+A ``HIST_DATA`` read samples in the cycle r after its last symbol, like any
+read, and the queue's fullness is judged in cycle r. ``HIST_ADDR`` steps at
+the edge that ends cycle r. The read-back block enters the read-back queue
+one edge later than that of any other read, at the third edge after the
+last symbol. Reads are at least three cycles apart, so read-back blocks
+keep command order. The read returns the counter with exactly the regions
+that ``HIST_REGIONS`` has counted by the end of cycle r, and no region
+counted later.
+
+Drop-free read rate. With no data waiting a read-back block is dealt as
+soon as a lane has room. One lane takes a block every four cycles, so on
+one lane ``HIST_DATA`` reads at one every four cycles or slower are never
+dropped, and back-to-back reads (one every three cycles) fill the queue and
+about one read in four is dropped. Two and four lanes take back-to-back
+reads with no drop. While data blocks wait, one read-back block goes per
+``SERVICE_PERIOD`` data blocks, so with L lanes a read rate of one every
+4 x (``SERVICE_PERIOD`` + 1) / L cycles or slower is never dropped.
+
+Status. ``HIST_REGIONS`` counts the regions counted (16 bits, saturating at
+``16'hFFFF``, cleared by a write of any value). ``HIST_STATUS.SATURATED`` is
+set when a counted region leaves a counter at 4095 with a nonzero addition,
+and stays set. ``HIST_STATUS.BUSY`` is set while a taken region is not yet
+counted, while a walk is in progress, and while a clear waits for its walk.
+Software ends a scan by clearing ``ENABLE`` and reading ``HIST_STATUS``
+until ``BUSY`` is low. A ``HIST_STATUS`` read that finds ``BUSY`` low was
+sampled after every region taken before the ``ENABLE`` write was applied had
+been counted, so every later ``HIST_DATA`` read includes all of them.
+
+Clear. A write of ``HIST_CTRL`` with ``CLEAR`` set clears the histogram.
+``CLEAR`` is an action and reads as 0. The clear strobe is given in the
+first cycle c in which ``HIST_CTRL`` holds the written value. Beats taken up
+to and including cycle c are counted, then a walk writes zero to the 256
+rows, one row per cycle, and the histogram takes no beat from cycle c + 1
+until the walk has ended. The walk starts in the first cycle after c in
+which every taken region has been counted, and ``HIST_REGIONS`` and
+``SATURATED`` are cleared at the edge that ends its first cycle, because
+the regions counted before the walk are erased with the rows. A ``HIST_DATA``
+read that samples during a walk returns 0 and still steps ``HIST_ADDR``. A
+``CLEAR`` during a walk, or while a clear waits for its walk, adds nothing.
+The walk takes 256 cycles, so the histogram takes beats again from the cycle
+after its last row is written. The ``ENABLE`` value written with ``CLEAR``
+takes effect in cycle c like any ``ENABLE`` write.
+
+Reset. Reset clears ``HIST_CTRL``, ``HIST_FIRST``, ``HIST_ADDR``,
+``HIST_REGIONS`` and ``SATURATED``. The SRAM holds no reset value, so the
+histogram starts a walk in the first cycle after reset ends and clears every
+row before it takes a beat, and nothing relies on the SRAM's contents.
+``BUSY`` is set during that walk. The chip's clear command does not touch
+the histogram, its registers or its walk.
+
+Registers. ``HIST_CTRL.ENABLE``, ``HIST_FIRST`` and ``HIST_ADDR`` are
+triplicated and voted like the other configuration registers. A write of
+``HIST_FIRST`` above 8960 stores 8960, and a write of ``HIST_ADDR`` above
+4095 stores 4095. The register map is under "Registers".
+
+Mode changes during a scan. A region's window and whether it is counted are
+fixed in the cycle in which it is handed on. A ``HIST_FIRST`` write applies
+to the regions handed on from the first cycle in which the register holds
+the new value, and the regions taken before it are counted in the rows
+of the old window. Clearing ``ENABLE`` stops the taking from the first cycle
+in which the register holds 0, and the regions already taken are counted.
+A link test stops the deal, which holds the back end and the builder behind
+it, so the histogram simply waits with the readout, and nothing is lost or
+counted twice. A lane-count change, a hit-limit or format write during a scan
+changes nothing in the histogram beyond the regions that the builder hands
+on.
+
 Stream format
 -------------
 
@@ -614,7 +730,7 @@ triplicated and voted. For a numeric register the whole 16-bit word written
 is compared with the legal range, and a value outside it stores the nearest
 legal value (0x0101 written to EVENTS_PER_STREAM stores 16, and any value
 above 2 written to LANES stores 2). Bits outside the fields of FORMAT,
-POWER and LINK_TEST are ignored, and every 3-bit pattern code is legal. Read-back shows the stored value. Reads of an unmapped
+POWER, LINK_TEST and HIST_CTRL are ignored, and every 3-bit pattern code is legal. Read-back shows the stored value. Reads of an unmapped
 address return 0. Writes to an unmapped or read-only address are
 ignored. Counters are 16 bits, saturate at ``16'hFFFF`` and are cleared by a
 write of any value. The C header ``sw/sby_regs.h`` carries the same map.
@@ -679,6 +795,28 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
      - RW
      - [15:0] word of the fixed-word pattern
      - 0x0000
+   * - 0x0B
+     - HIST_CTRL
+     - RW
+     - [0] ENABLE, the ToT histogram counts. [1] CLEAR, an action that reads
+       as 0
+     - 0x0000
+   * - 0x0C
+     - HIST_FIRST
+     - RW
+     - [13:0] first region number of the histogram window, 0 to 8960
+     - 0x0000
+   * - 0x0D
+     - HIST_ADDR
+     - RW
+     - [11:4] row, [3:0] bin of the counter that HIST_DATA reads, 0 to 4095,
+       stepped by each HIST_DATA read that gets a read-back block
+     - 0x0000
+   * - 0x0E
+     - HIST_DATA
+     - RO
+     - [11:0] the histogram counter that HIST_ADDR names
+     - 0
    * - 0x10
      - TRIG_ACCEPTED
      - counter
@@ -734,6 +872,18 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
      - RO
      - [0] command decoder locked
      - 0
+   * - 0x1C
+     - HIST_STATUS
+     - RO
+     - [0] BUSY, [1] SATURATED (sticky, cleared by reset and by the walk of a
+       clear)
+     - 0x0001 during the walk after reset
+   * - 0x1D
+     - HIST_REGIONS
+     - counter
+     - regions counted into the ToT histogram, also cleared by the walk of a
+       clear
+     - 0
    * - 0x1F
      - CHIP_ID_CODE
      - RO
@@ -763,6 +913,10 @@ Timing of register access:
   write.
 * LINK_TEST and LINK_WORD are acted on from the first cycle in which the
   register holds the written value, as given under "Link test patterns".
+* HIST_CTRL and HIST_FIRST are acted on from the first cycle in which the
+  register holds the written value, and a HIST_DATA read returns its
+  read-back block one edge later than other reads, as given under "ToT
+  histogram".
 
 Events, streams and truncation
 ------------------------------
@@ -849,7 +1003,8 @@ trigger strobe is given, every clock branch is enabled, and no input is
 acted on. ``o_mat_clear`` is high in every cycle with ``i_rst_n`` low.
 After reset the decoder is unlocked, no trigger is in flight, the registers
 hold their reset values, lane 0 is active and presents idle blocks from the
-first cycle after reset, and lanes 1 to 3 are powered down. A command whose
+first cycle after reset, lanes 1 to 3 are powered down, and the ToT
+histogram clears its SRAM by a walk of 256 cycles. A command whose
 symbols straddle the end of reset is not decoded, because the decoder needs
 sync first.
 
@@ -931,3 +1086,35 @@ Where requests meet
    * - clear, register read or trigger during a test
      - as at any other time, with every block that they produce sent after
        the test
+   * - ``HIST_DATA`` read of a row whose newer value is still being counted
+     - the read includes exactly the regions that ``HIST_REGIONS`` has
+       counted by the end of the cycle in which the read samples
+   * - ``HIST_DATA`` read that finds the read-back queue full
+     - dropped and counted in ``READBACK_DROPPED``, ``HIST_ADDR`` is not
+       stepped and the counting is not disturbed
+   * - ``HIST_DATA`` read during a walk
+     - returns 0 and steps ``HIST_ADDR``
+   * - ``HIST_ADDR`` write and the step of a ``HIST_DATA`` read
+     - commands never meet in one cycle. The step is applied at the edge
+       that ends the read's sampling cycle, so a later write overwrites the
+       stepped value, and a read after a write starts from the written value
+   * - ``HIST_FIRST`` write with regions already taken
+     - the taken regions are counted in the rows of the window they were
+       taken with, and the new window applies from the first cycle in which
+       the register holds it
+   * - ``ENABLE`` cleared with regions already taken
+     - the taken regions are counted, and no region is taken from the first
+       cycle in which the register holds 0
+   * - ``CLEAR`` with regions already taken
+     - they are counted and then erased by the walk, and ``HIST_REGIONS``
+       and ``SATURATED`` are cleared when the walk starts
+   * - ``CLEAR`` during a walk or while a clear waits for its walk
+     - adds nothing
+   * - ``HIST_REGIONS`` write and a region counted in one cycle
+     - the counter reads zero afterwards, as for any counter
+   * - link test or lane-count change during a scan
+     - the histogram waits with the readout behind the stopped deal, and
+       nothing is lost or counted twice
+   * - chip clear during a scan
+     - the histogram is not touched, and the regions that finish the events
+       in flight are counted

@@ -95,6 +95,23 @@ package sby_pkg;
   localparam int unsigned MAX_EPS = 16;
   localparam int unsigned HIT_LIMIT_W = 16;
 
+  // TOT HISTOGRAM
+  localparam int unsigned HIST_ROWS = 256;  // regions in the window
+  localparam int unsigned HIST_ROW_W = 8;
+  localparam int unsigned HIST_BINS = 16;  // one per ToT value
+  localparam int unsigned HIST_BIN_W = 4;
+  localparam int unsigned HIST_CNT_W = 12;
+  localparam logic [HIST_CNT_W-1:0] HIST_CNT_MAX = '1;
+  localparam int unsigned HIST_INC_W = 5;  // 0 to 16 pixels of one ToT in a region
+  localparam int unsigned HIST_DATA_W = HIST_BINS * HIST_CNT_W;  // one SRAM row, 192 bits
+  localparam int unsigned HIST_SEL_W = HIST_ROW_W + HIST_BIN_W;  // HIST_ADDR, row above bin
+  localparam int unsigned REGION_W = 14;  // region number, (ccol - 1) x 192 + qrow
+  localparam int unsigned HIST_FIRST_MAX = NUM_CCOL * NUM_QROW - HIST_ROWS;  // 8960
+  localparam int unsigned HIST_CTRL_ENABLE_BIT = 0;
+  localparam int unsigned HIST_CTRL_CLEAR_BIT = 1;  // action, reads as 0
+  localparam int unsigned HIST_STATUS_BUSY_BIT = 0;
+  localparam int unsigned HIST_STATUS_SATURATED_BIT = 1;
+
   // REGISTER MAP
   localparam logic [7:0] REG_FORMAT = 8'h00;
   localparam logic [7:0] REG_LANES = 8'h01;
@@ -106,6 +123,10 @@ package sby_pkg;
   localparam logic [7:0] REG_POWER = 8'h07;
   localparam logic [7:0] REG_LINK_TEST = 8'h08;
   localparam logic [7:0] REG_LINK_WORD = 8'h09;
+  localparam logic [7:0] REG_HIST_CTRL = 8'h0B;
+  localparam logic [7:0] REG_HIST_FIRST = 8'h0C;
+  localparam logic [7:0] REG_HIST_ADDR = 8'h0D;
+  localparam logic [7:0] REG_HIST_DATA = 8'h0E;
   localparam logic [7:0] REG_TRIG_ACCEPTED = 8'h10;
   localparam logic [7:0] REG_TRIG_REFUSED = 8'h11;
   localparam logic [7:0] REG_EOC_OVERFLOW = 8'h12;
@@ -117,6 +138,8 @@ package sby_pkg;
   localparam logic [7:0] REG_READBACK_DROPPED = 8'h18;
   localparam logic [7:0] REG_IN_FLIGHT = 8'h19;
   localparam logic [7:0] REG_CHIP_STATUS = 8'h1A;
+  localparam logic [7:0] REG_HIST_STATUS = 8'h1C;
+  localparam logic [7:0] REG_HIST_REGIONS = 8'h1D;
   localparam logic [7:0] REG_CHIP_ID_CODE = 8'h1F;
   localparam logic [15:0] CHIP_ID_CODE = 16'h5B01;
 
@@ -130,6 +153,9 @@ package sby_pkg;
   localparam logic [15:0] RST_POWER = 16'h0001;
   localparam logic [15:0] RST_LINK_TEST = 16'h0000;
   localparam logic [15:0] RST_LINK_WORD = 16'h0000;
+  localparam logic [15:0] RST_HIST_CTRL = 16'h0000;
+  localparam logic [15:0] RST_HIST_FIRST = 16'h0000;
+  localparam logic [15:0] RST_HIST_ADDR = 16'h0000;
   localparam int unsigned MIN_COL_TIMEOUT = 4;
 
   // CLOCK BRANCHES
@@ -143,7 +169,8 @@ package sby_pkg;
   localparam int unsigned BR_FRAMER = 21;  // 4 branches, one per lane
   localparam int unsigned BR_TRIG_TABLE = 25;
   localparam int unsigned BR_REGS = 26;
-  localparam int unsigned NUM_BRANCHES = 27;
+  localparam int unsigned BR_HIST = 27;
+  localparam int unsigned NUM_BRANCHES = 28;
 
   // TYPES
   typedef logic [ITAGL_W-1:0] itagl_t;
@@ -241,9 +268,11 @@ package sby_pkg;
     logic [BLOCK_W-1:0] data;
   } sby_block_t;
 
+  // hist_sel is the HIST_ADDR of a HIST_DATA read and zero for any other read.
   typedef struct packed {
     logic [REG_ADDR_W-1:0] addr;
     logic [REG_DATA_W-1:0] data;
+    logic [HIST_SEL_W-1:0] hist_sel;
   } sby_readback_t;
 
   // HELPERS
