@@ -25,4 +25,5 @@ rtl/sby_link_pattern.sv
 rtl/sby_lane_framer.sv
 rtl/sby_power_ctrl.sv
 rtl/sby_skid_buffer.sv
+rtl/sby_tot_hist.sv
 rtl/sby_top.sv
