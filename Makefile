@@ -12,7 +12,7 @@ SIM_JOBS ?= 0
 BUILD_JOBS ?= 5
 SIM_FLAGS := --binary --assert --timing -j $(SIM_JOBS) -Wno-fatal --x-assign unique --x-initial unique \
 	-CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler
+UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler tot_hist
 
 .PHONY: all lint elab test test-model builds cov-builds build-top build-cov-top test-list mutants formal synth netlist-sim power pnr flop-counts flop-check unit-timing coverage clean
 

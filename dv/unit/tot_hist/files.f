@@ -1,0 +1,1 @@
+dv/unit/tot_hist/tb_tot_hist.sv
