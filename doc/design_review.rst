@@ -8,9 +8,12 @@ come from a review of the change that stores each entry once between the EoC
 buffer's SRAM read register and the builder's select, worked through its plan
 before the RTL was written. Finding 21 is the registered view that took
 the loop from the EoC view to the builder's pop off zero slack. Findings 22
-to 26 come from a review of the link test patterns, worked through their
-plan before the RTL was written by a reviewer who had only the requirements
-and the plan. Each finding below
+to 26 come from a review of the link test patterns, and findings 27 to 30
+from a review of the ToT histogram, each worked through its plan before the
+RTL was written by a reviewer who had only the requirements and the plan.
+For the histogram the reviewer also stepped the forwarding through the same
+row at distance one with a register read between the updates and found it
+sound. Each finding below
 was worked as a concrete case. The table gives the case, its severity, the
 fix now in the design, and the test or run that covers it. Test names are
 those of ``make test`` (``top_`` tests in ``dv/tests/top_tests.txt``,
@@ -318,3 +321,53 @@ under ``dv/formal`` and its task in the ``.sby`` file.
        during a fixed-word test is a change with a new test-start block on
        each test lane.
      - ``top_link_word_change`` and ``top_link_change_stalls``
+   * - 27
+     - One lane, idle chip. Software writes ``HIST_ADDR`` and reads
+       ``HIST_DATA`` every 3 cycles. One lane takes a block every 4 cycles,
+       so the read-back queue fills after about 16 reads and about one read
+       in four is dropped. Each dropped read still steps ``HIST_ADDR``, and
+       the block does not say which counter it holds, so every later count
+       is filed under the wrong bin.
+     - high
+     - A ``HIST_DATA`` read that finds the queue full is dropped and counted,
+       makes no SRAM access and does not step ``HIST_ADDR``. The read-back
+       block carries the row and bin of its counter in bits 11:0. The
+       specification gives the drop-free read rate per lane count.
+     - ``top_hist_read_back_to_back`` (the whole histogram read back-to-back
+       at one lane, drops counted in ``READBACK_DROPPED``, every block's row
+       and bin checked, the missing counters read again) and
+       ``top_hist_read_backlog`` (the same during a data backlog)
+   * - 28
+     - The histogram's branch is off between scan steps. Software writes
+       ``CLEAR`` and no request term is true, so the walk never starts and
+       the next step adds onto the old counts. Likewise the first beat after
+       ``ENABLE`` rises is handed on against a frozen ready and never
+       counted.
+     - high
+     - The branch's request includes the ``CLEAR`` strobe and a beat offered
+       while the voted ``ENABLE`` is set, both from flops, and the
+       registers' ``HIST_DATA`` decode.
+     - ``top_hist_gating_wake`` (gating on, ``CLEAR`` and ``ENABLE`` writes
+       on an idle branch, then a beat in the first cycle the builder can send
+       one, every region counted and the counts zero after the clear)
+   * - 29
+     - A dense scan. ``HIST_REGIONS`` is written at t and ``CLEAR`` at t + 3
+       while two beats and the pipeline still hold regions. Those regions are
+       counted into ``HIST_REGIONS`` and then erased by the walk. After
+       ``ENABLE`` is cleared nothing shows when the taken regions are
+       written, so a read a few commands later misses some.
+     - medium
+     - A clear zeroes ``HIST_REGIONS`` and ``SATURATED`` when its walk
+       starts. ``BUSY`` stays set while a taken region is not yet counted,
+       during a walk and while a clear waits for it, and software waits for
+       it before reading.
+     - ``top_hist_regions_clear_in_flight`` (``HIST_REGIONS`` write and
+       ``CLEAR`` with regions in flight, ``ENABLE`` cleared in mid-scan, the
+       histogram read once ``BUSY`` falls, against the model)
+   * - 30
+     - The SRAM budget still gave 24 macros and about 2.2 mm^2, and the
+       macro's name differed from the EoC buffer's.
+     - low
+     - The budget gives 27 macros and about 2.5 mm^2, under the one macro
+       name (``RM_IHPSG13_1P_256x64_c2_bm_bist``).
+     - ``make synth`` macro count and area in the README
