@@ -145,6 +145,15 @@ set port_budgets {
     o_empty 3.0
     o_clk_req 10.5
   }
+  sby_tot_hist {
+    i_valid 7.0
+    i_beat 7.0
+    o_ready 2.0
+    i_rd 6.5
+    i_rd_sel 6.5
+    o_rd_data 8.5
+    o_clk_req 10.0
+  }
   sby_power_ctrl {
     i_req 1.0
   }
