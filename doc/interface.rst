@@ -602,7 +602,7 @@ first cycle c in which ``HIST_CTRL`` holds the written value. Beats taken up
 to and including cycle c are counted, then a walk writes zero to the 256
 rows, one row per cycle, and the histogram takes no beat from cycle c + 1
 until the walk has ended. The walk starts in the first cycle after c in
-which every taken region has been counted, and ``HIST_REGIONS`` and
+which every taken region has been counted in an earlier cycle, and ``HIST_REGIONS`` and
 ``SATURATED`` are cleared at the edge that ends its first cycle, because
 the regions counted before the walk are erased with the rows. A ``HIST_DATA``
 read that samples during a walk returns 0 and still steps ``HIST_ADDR``. A
