@@ -5,6 +5,7 @@ rtl/sby_tmr_reg.sv
 rtl/sby_sram_1p.sv
 rtl/sby_cmd_decoder.sv
 rtl/sby_trigger_mgr.sv
+rtl/sby_status_capture.sv
 rtl/sby_regs.sv
 rtl/sby_col_seq.sv
 rtl/sby_entry_ring.sv
