@@ -19,6 +19,7 @@ module sby_regs
     input  logic                                              i_hit_limit_trunc,
     input  logic                                              i_cmd_error,
     input  logic          [SEU_COUNT_W-1:0]                   i_trig_seu,
+    input  logic                                              i_status_any,
     input  logic          [IN_FLIGHT_W-1:0]                   i_in_flight,
     input  logic                                              i_cmd_locked,
     output logic                                              o_rb_valid,
@@ -79,18 +80,7 @@ module sby_regs
   logic [NUM_CNT-1:0][INC_W-1:0] cnt_inc;
   logic [NUM_CNT-1:0][CNT_W:0] cnt_sum;
   logic [NUM_CNT-1:0] cnt_we;
-  logic inc_any;
   logic rb_drop;
-
-  logic trig_accepted_r;
-  logic trig_refused_r;
-  logic [NUM_GROUPS-1:0] eoc_overflow_r;
-  logic [NUM_GROUPS-1:0][2:0] col_timeouts_r;
-  logic [NUM_GROUPS-1:0][COL_ERRORS_W-1:0] col_errors_r;
-  logic hit_limit_trunc_r;
-  logic cmd_error_r;
-  logic [SEU_COUNT_W-1:0] trig_seu_r;
-  logic event_in;  // a status event at the ports
 
   logic [REG_DATA_W-1:0] rd_data;
   logic rb_valid_r;
@@ -301,48 +291,21 @@ module sby_regs
 
   assign o_link_inject = link_inject_r;
 
-  // STATUS EVENT REGISTERS
-  // Events are registered before they are counted, because the SEU count and
-  // the column counts arrive late in the cycle from logic in their own units.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      trig_accepted_r   <= 1'b0;
-      trig_refused_r    <= 1'b0;
-      eoc_overflow_r    <= '0;
-      col_timeouts_r    <= '0;
-      col_errors_r      <= '0;
-      hit_limit_trunc_r <= 1'b0;
-      cmd_error_r       <= 1'b0;
-      trig_seu_r        <= '0;
-    end else begin
-      trig_accepted_r   <= i_trig_accepted;
-      trig_refused_r    <= i_trig_refused;
-      eoc_overflow_r    <= i_eoc_overflow;
-      col_timeouts_r    <= i_col_timeouts;
-      col_errors_r      <= i_col_errors;
-      hit_limit_trunc_r <= i_hit_limit_trunc;
-      cmd_error_r       <= i_cmd_error;
-      trig_seu_r        <= i_trig_seu;
-    end
-  end
-
-  assign event_in = i_trig_accepted || i_trig_refused || (i_eoc_overflow != '0) ||
-      (i_col_timeouts != '0) || (i_col_errors != '0) || i_hit_limit_trunc || i_cmd_error ||
-      (i_trig_seu != '0);
-
   // COUNTER INCREMENTS
+  // The status events arrive from the capture flops, one cycle after their
+  // units raised them.
   always_comb begin
     cnt_inc = '0;
-    cnt_inc[CNT_TRIG_ACCEPTED] = INC_W'(trig_accepted_r);
-    cnt_inc[CNT_TRIG_REFUSED] = INC_W'(trig_refused_r);
-    cnt_inc[CNT_HIT_LIMIT_TRUNC] = INC_W'(hit_limit_trunc_r);
-    cnt_inc[CNT_CMD_ERRORS] = INC_W'(cmd_error_r);
-    cnt_inc[CNT_SEU_CORRECTED] = INC_W'(trig_seu_r);
+    cnt_inc[CNT_TRIG_ACCEPTED] = INC_W'(i_trig_accepted);
+    cnt_inc[CNT_TRIG_REFUSED] = INC_W'(i_trig_refused);
+    cnt_inc[CNT_HIT_LIMIT_TRUNC] = INC_W'(i_hit_limit_trunc);
+    cnt_inc[CNT_CMD_ERRORS] = INC_W'(i_cmd_error);
+    cnt_inc[CNT_SEU_CORRECTED] = INC_W'(i_trig_seu);
     cnt_inc[CNT_READBACK_DROPPED] = INC_W'(rb_drop);
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      cnt_inc[CNT_EOC_OVERFLOW] += INC_W'(eoc_overflow_r[g]);
-      cnt_inc[CNT_COL_TIMEOUTS] += INC_W'(col_timeouts_r[g]);
-      cnt_inc[CNT_COL_ERRORS] += INC_W'(col_errors_r[g]);
+      cnt_inc[CNT_EOC_OVERFLOW] += INC_W'(i_eoc_overflow[g]);
+      cnt_inc[CNT_COL_TIMEOUTS] += INC_W'(i_col_timeouts[g]);
+      cnt_inc[CNT_COL_ERRORS] += INC_W'(i_col_errors[g]);
     end
     for (int c = 0; c < NUM_CFG; c++) begin
       cnt_inc[CNT_SEU_CORRECTED] += INC_W'(cfg_disagree[c]);
@@ -420,17 +383,13 @@ module sby_regs
   end
 
   assign o_rb_valid = rb_valid_r;
-  assign o_rb       = rb_r;
+  assign o_rb = rb_r;
 
   // CLOCK REQUEST
-  always_comb begin
-    inc_any = 1'b0;
-    for (int n = 0; n < NUM_CNT; n++) begin
-      inc_any |= cnt_inc[n] != '0;
-    end
-  end
-
-  assign o_clk_req = i_wr || i_rd || rb_valid_r || link_inject_r || event_in || inc_any;
+  // Every term is a flop here or in the unit that drives it, so no late
+  // event logic of another unit reaches the clock gate.
+  assign o_clk_req = i_wr || i_rd || rb_valid_r || link_inject_r || i_status_any ||
+      (cfg_disagree != '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -61,6 +61,17 @@ module sby_top
   logic trig_refused;
   logic [SEU_COUNT_W-1:0] trig_seu;
 
+  // CAPTURED STATUS EVENTS
+  logic status_trig_accepted;
+  logic status_trig_refused;
+  logic [NUM_GROUPS-1:0] status_eoc_overflow;
+  logic [NUM_GROUPS-1:0][2:0] status_col_timeouts;
+  logic [NUM_GROUPS-1:0][COL_ERRORS_W-1:0] status_col_errors;
+  logic status_hit_limit_trunc;
+  logic status_cmd_error;
+  logic [SEU_COUNT_W-1:0] status_trig_seu;
+  logic status_any;
+
   // CONFIGURATION AND READ-BACK
   sby_cfg_t cfg;
   sby_link_cfg_t link;
@@ -160,6 +171,31 @@ module sby_top
     .o_clk_req       (clk_req[BR_TRIG_TABLE])
   );
 
+  // STATUS CAPTURE
+  // On the free-running clock, so the registers request their branch from
+  // these flops instead of from the late event logic of the other units.
+  sby_status_capture u_status_capture (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_trig_accepted   (trig_accepted),
+    .i_trig_refused    (trig_refused),
+    .i_eoc_overflow    (eoc_overflow),
+    .i_col_timeouts    (col_timeouts),
+    .i_col_errors      (col_errors),
+    .i_hit_limit_trunc (hit_limit_trunc),
+    .i_cmd_error       (cmd_error),
+    .i_trig_seu        (trig_seu),
+    .o_trig_accepted   (status_trig_accepted),
+    .o_trig_refused    (status_trig_refused),
+    .o_eoc_overflow    (status_eoc_overflow),
+    .o_col_timeouts    (status_col_timeouts),
+    .o_col_errors      (status_col_errors),
+    .o_hit_limit_trunc (status_hit_limit_trunc),
+    .o_cmd_error       (status_cmd_error),
+    .o_trig_seu        (status_trig_seu),
+    .o_any             (status_any)
+  );
+
   // REGISTERS
   sby_regs u_regs (
     .i_clk             (gclk[BR_REGS]),
@@ -171,14 +207,15 @@ module sby_top
     .o_cfg             (cfg),
     .o_link            (link),
     .o_link_inject     (link_inject),
-    .i_trig_accepted   (trig_accepted),
-    .i_trig_refused    (trig_refused),
-    .i_eoc_overflow    (eoc_overflow),
-    .i_col_timeouts    (col_timeouts),
-    .i_col_errors      (col_errors),
-    .i_hit_limit_trunc (hit_limit_trunc),
-    .i_cmd_error       (cmd_error),
-    .i_trig_seu        (trig_seu),
+    .i_trig_accepted   (status_trig_accepted),
+    .i_trig_refused    (status_trig_refused),
+    .i_eoc_overflow    (status_eoc_overflow),
+    .i_col_timeouts    (status_col_timeouts),
+    .i_col_errors      (status_col_errors),
+    .i_hit_limit_trunc (status_hit_limit_trunc),
+    .i_cmd_error       (status_cmd_error),
+    .i_trig_seu        (status_trig_seu),
+    .i_status_any      (status_any),
     .i_in_flight       (in_flight),
     .i_cmd_locked      (cmd_locked),
     .o_rb_valid        (rb_valid),

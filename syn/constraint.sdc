@@ -79,16 +79,18 @@ set port_budgets {
     o_accepted 7.0
     o_clk_req 10.5
   }
+  sby_status_capture {
+    i_trig_accepted 4.5
+    i_hit_limit_trunc 4.5
+  }
   sby_regs {
     i_addr 8.5
     i_in_flight 8.0
-    i_trig_accepted 4.5
-    i_hit_limit_trunc 4.5
     i_cmd_locked 8.5
     i_rb_full 8.5
     o_cfg 2.0
     o_link 2.0
-    o_clk_req 10.5
+    o_clk_req 5.0
   }
   sby_col_seq {
     o_clk_req 10.5
