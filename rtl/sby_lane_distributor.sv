@@ -34,7 +34,7 @@ module sby_lane_distributor
   localparam int unsigned SERVICE_W = 8;
   localparam int unsigned CTRL_TYPE_W = 8;
   localparam int unsigned MARKER_PAD_W = BLOCK_W - CTRL_TYPE_W - FMT_W;
-  localparam int unsigned RB_PAD_W = BLOCK_W - CTRL_TYPE_W - REG_ADDR_W - REG_DATA_W;
+  localparam int unsigned RB_PAD_W = BLOCK_W - CTRL_TYPE_W - REG_ADDR_W - REG_DATA_W - HIST_SEL_W;
   localparam int unsigned START_PAD_W = BLOCK_W - CTRL_TYPE_W - LINK_CODE_W - START_CODE_LSB;
   localparam int unsigned RB_PTR_W = $clog2(READBACK_DEPTH);
   localparam int unsigned RB_COUNT_W = RB_PTR_W + 1;
@@ -179,7 +179,7 @@ module sby_lane_distributor
     if (change_r) begin
       out_data = {CTRL_FORMAT, MARKER_PAD_W'(0), new_fmt_r};
     end else if (rb_waiting && rb_pick) begin
-      out_data = {CTRL_READBACK, rb_head.addr, rb_head.data, RB_PAD_W'(0)};
+      out_data = {CTRL_READBACK, rb_head.addr, rb_head.data, RB_PAD_W'(0), rb_head.hist_sel};
     end else begin
       out_data = i_block.data;
     end
