@@ -7,3 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/sby_pkg.sv"
 
 // The clock-enable vector is sampled by the testbench to count enabled flops.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sby_top.sv" -match "*clk_en*"
+
+// The ToT histogram is still its port list, which reads none of its inputs.
+// Drop this waiver with the histogram's pipeline.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sby_tot_hist.sv"

@@ -22,6 +22,19 @@ module sby_regs
     input  logic                                              i_status_any,
     input  logic          [IN_FLIGHT_W-1:0]                   i_in_flight,
     input  logic                                              i_cmd_locked,
+    // TOT HISTOGRAM
+    output logic                                              o_hist_enable,
+    output logic          [   REGION_W-1:0]                   o_hist_first,
+    output logic                                              o_hist_clear,
+    output logic                                              o_hist_rd,
+    output logic          [ HIST_SEL_W-1:0]                   o_hist_rd_sel,
+    input  logic          [ HIST_CNT_W-1:0]                   i_hist_rd_data,
+    input  logic                                              i_hist_count,
+    input  logic                                              i_hist_saturated,
+    input  logic                                              i_hist_walk_start,
+    input  logic                                              i_hist_busy,
+    output logic                                              o_hist_clk_req,
+    // READ-BACK
     output logic                                              o_rb_valid,
     output sby_readback_t                                     o_rb,
     input  logic                                              i_rb_full,
@@ -46,7 +59,10 @@ module sby_regs
   localparam int unsigned CFG_POWER = 7;
   localparam int unsigned CFG_LINK_TEST = 8;
   localparam int unsigned CFG_LINK_WORD = 9;
-  localparam int unsigned NUM_CFG = 10;
+  localparam int unsigned CFG_HIST_CTRL = 10;
+  localparam int unsigned CFG_HIST_FIRST = 11;
+  localparam int unsigned CFG_HIST_ADDR = 12;
+  localparam int unsigned NUM_CFG = 13;
 
   // Counters, in address order from REG_TRIG_ACCEPTED
   localparam int unsigned CNT_TRIG_ACCEPTED = 0;
@@ -75,6 +91,11 @@ module sby_regs
   logic [LINK_WORD_W-1:0] link_word_wd, link_word_q;
   logic link_inject_r;
   logic link_inject_nxt;
+  logic hist_enable_wd, hist_enable_q;
+  logic [REGION_W-1:0] hist_first_wd, hist_first_q;
+  logic [HIST_SEL_W-1:0] hist_addr_wd, hist_addr_q;
+  logic hist_clear_r;
+  logic hist_clear_nxt;
 
   logic [NUM_CNT-1:0][CNT_W-1:0] cnt_r, cnt_nxt;
   logic [NUM_CNT-1:0][INC_W-1:0] cnt_inc;
@@ -82,8 +103,18 @@ module sby_regs
   logic [NUM_CNT-1:0] cnt_we;
   logic rb_drop;
 
+  logic [CNT_W-1:0] hist_regions_r;
+  logic [CNT_W-1:0] hist_regions_nxt;
+  logic hist_saturated_r;  // sticky until the walk of a clear
+  logic hist_saturated_nxt;
+
   logic [REG_DATA_W-1:0] rd_data;
+  logic rd_take;  // a read that gets a read-back block
+  logic rd_plain;  // such a read of any address but HIST_DATA
+  logic hist_rd;
+  logic hist_rd_r;  // HIST_DATA read waiting for the histogram's data
   logic rb_valid_r;
+  logic rb_valid_nxt;
   sby_readback_t rb_r;
 
   // WRITE DECODE AND CLAMPING
@@ -101,6 +132,9 @@ module sby_regs
     cfg_we[CFG_POWER] = i_wr && (i_addr == REG_POWER);
     cfg_we[CFG_LINK_TEST] = i_wr && (i_addr == REG_LINK_TEST);
     cfg_we[CFG_LINK_WORD] = i_wr && (i_addr == REG_LINK_WORD);
+    cfg_we[CFG_HIST_CTRL] = i_wr && (i_addr == REG_HIST_CTRL);
+    cfg_we[CFG_HIST_FIRST] = i_wr && (i_addr == REG_HIST_FIRST);
+    cfg_we[CFG_HIST_ADDR] = (i_wr && (i_addr == REG_HIST_ADDR)) || hist_rd;
 
     format_wd = i_wdata[FORMAT_W-1:0];
     lanes_wd = (i_wdata >= REG_DATA_W'(LANES_4)) ? LANES_4 : i_wdata[LANE_CODE_W-1:0];
@@ -108,6 +142,7 @@ module sby_regs
     power_wd = i_wdata[0];
     link_code_wd = i_wdata[LINK_CODE_W-1:0];
     link_word_wd = i_wdata[LINK_WORD_W-1:0];
+    hist_enable_wd = i_wdata[HIST_CTRL_ENABLE_BIT];
 
     if (i_wdata < REG_DATA_W'(1)) begin
       eps_wd = EPS_W'(1);
@@ -137,6 +172,22 @@ module sby_regs
       period_wd = '1;
     end else begin
       period_wd = i_wdata[PERIOD_W-1:0];
+    end
+
+    if (i_wdata > REG_DATA_W'(HIST_FIRST_MAX)) begin
+      hist_first_wd = REGION_W'(HIST_FIRST_MAX);
+    end else begin
+      hist_first_wd = i_wdata[REGION_W-1:0];
+    end
+
+    // A HIST_DATA read steps the address through the same write, and a read
+    // never meets a write in one cycle.
+    if (hist_rd) begin
+      hist_addr_wd = hist_addr_q + HIST_SEL_W'(1);
+    end else if (i_wdata > REG_DATA_W'({HIST_SEL_W{1'b1}})) begin
+      hist_addr_wd = '1;
+    end else begin
+      hist_addr_wd = i_wdata[HIST_SEL_W-1:0];
     end
   end
 
@@ -261,6 +312,42 @@ module sby_regs
       .o_disagree(cfg_disagree[CFG_LINK_WORD])
   );
 
+  sby_tmr_reg #(
+      .WIDTH(1),
+      .RESET(RST_HIST_CTRL[HIST_CTRL_ENABLE_BIT])
+  ) u_hist_ctrl (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_HIST_CTRL]),
+      .i_wd      (hist_enable_wd),
+      .o_q       (hist_enable_q),
+      .o_disagree(cfg_disagree[CFG_HIST_CTRL])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(REGION_W),
+      .RESET(REGION_W'(RST_HIST_FIRST))
+  ) u_hist_first (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_HIST_FIRST]),
+      .i_wd      (hist_first_wd),
+      .o_q       (hist_first_q),
+      .o_disagree(cfg_disagree[CFG_HIST_FIRST])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(HIST_SEL_W),
+      .RESET(HIST_SEL_W'(RST_HIST_ADDR))
+  ) u_hist_addr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_HIST_ADDR]),
+      .i_wd      (hist_addr_wd),
+      .o_q       (hist_addr_q),
+      .o_disagree(cfg_disagree[CFG_HIST_ADDR])
+  );
+
   always_comb begin
     o_cfg                   = '0;
     o_cfg.fmt               = sby_fmt_t'({lanes_q, format_q});
@@ -289,7 +376,23 @@ module sby_regs
     end
   end
 
-  assign o_link_inject = link_inject_r;
+  assign o_link_inject  = link_inject_r;
+
+  // HISTOGRAM CLEAR STROBE
+  // CLEAR is an action like INJECT, high in the first cycle of the written value.
+  assign hist_clear_nxt = cfg_we[CFG_HIST_CTRL] && i_wdata[HIST_CTRL_CLEAR_BIT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_clear_r <= 1'b0;
+    end else begin
+      hist_clear_r <= hist_clear_nxt;
+    end
+  end
+
+  assign o_hist_enable = hist_enable_q;
+  assign o_hist_first  = hist_first_q;
+  assign o_hist_clear  = hist_clear_r;
 
   // COUNTER INCREMENTS
   // The status events arrive from the capture flops, one cycle after their
@@ -338,6 +441,35 @@ module sby_regs
     end
   end
 
+  // HISTOGRAM STATUS
+  // The walk of a clear erases the regions counted so far, so it clears both
+  // like a write and wins over a region counted in its first cycle.
+  always_comb begin
+    hist_regions_nxt = hist_regions_r;
+    if ((i_wr && (i_addr == REG_HIST_REGIONS)) || i_hist_walk_start) begin
+      hist_regions_nxt = '0;
+    end else if (i_hist_count && (hist_regions_r != CNT_MAX)) begin
+      hist_regions_nxt = hist_regions_r + CNT_W'(1);
+    end
+
+    hist_saturated_nxt = hist_saturated_r;
+    if (i_hist_walk_start) begin
+      hist_saturated_nxt = 1'b0;
+    end else if (i_hist_saturated) begin
+      hist_saturated_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_regions_r   <= '0;
+      hist_saturated_r <= 1'b0;
+    end else begin
+      hist_regions_r   <= hist_regions_nxt;
+      hist_saturated_r <= hist_saturated_nxt;
+    end
+  end
+
   // READ MUX
   always_comb begin
     rd_data = '0;
@@ -352,6 +484,9 @@ module sby_regs
       REG_POWER:             rd_data = REG_DATA_W'(power_q);
       REG_LINK_TEST:         rd_data = REG_DATA_W'(link_code_q);
       REG_LINK_WORD:         rd_data = link_word_q;
+      REG_HIST_CTRL:         rd_data = REG_DATA_W'(hist_enable_q);
+      REG_HIST_FIRST:        rd_data = REG_DATA_W'(hist_first_q);
+      REG_HIST_ADDR:         rd_data = REG_DATA_W'(hist_addr_q);
       REG_TRIG_ACCEPTED:     rd_data = cnt_r[CNT_TRIG_ACCEPTED];
       REG_TRIG_REFUSED:      rd_data = cnt_r[CNT_TRIG_REFUSED];
       REG_EOC_OVERFLOW:      rd_data = cnt_r[CNT_EOC_OVERFLOW];
@@ -363,32 +498,59 @@ module sby_regs
       REG_READBACK_DROPPED:  rd_data = cnt_r[CNT_READBACK_DROPPED];
       REG_IN_FLIGHT:         rd_data = REG_DATA_W'(i_in_flight);
       REG_CHIP_STATUS:       rd_data = REG_DATA_W'(i_cmd_locked);
+      REG_HIST_STATUS: begin
+        rd_data[HIST_STATUS_BUSY_BIT] = i_hist_busy;
+        rd_data[HIST_STATUS_SATURATED_BIT] = hist_saturated_r;
+      end
+      REG_HIST_REGIONS:      rd_data = hist_regions_r;
       REG_CHIP_ID_CODE:      rd_data = CHIP_ID_CODE;
       default:               rd_data = '0;
     endcase
   end
 
   // READ-BACK
+  // A HIST_DATA read takes the histogram's port in its sampling cycle, and
+  // its block is completed one edge later from the counter read out. Reads
+  // are at least three cycles apart, so the block register is free by then.
+  assign rd_take = i_rd && !i_rb_full;
+  assign rd_plain = rd_take && (i_addr != REG_HIST_DATA);
+  assign hist_rd = rd_take && (i_addr == REG_HIST_DATA);
+  assign rb_valid_nxt = rd_plain || hist_rd_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      hist_rd_r  <= 1'b0;
       rb_valid_r <= 1'b0;
       rb_r       <= '0;
     end else begin
-      rb_valid_r <= i_rd && !i_rb_full;
-      if (i_rd && !i_rb_full) begin
-        rb_r.addr <= i_addr;
+      hist_rd_r  <= hist_rd;
+      rb_valid_r <= rb_valid_nxt;
+      if (rd_take) begin
+        rb_r.addr     <= i_addr;
+        rb_r.hist_sel <= hist_rd ? hist_addr_q : '0;
+      end
+      if (rd_plain) begin
         rb_r.data <= rd_data;
+      end else if (hist_rd_r) begin
+        rb_r.data <= REG_DATA_W'(i_hist_rd_data);
       end
     end
   end
 
   assign o_rb_valid = rb_valid_r;
   assign o_rb = rb_r;
+  assign o_hist_rd = hist_rd;
+  assign o_hist_rd_sel = hist_addr_q;
+
+  // The histogram's branch is requested by the read decode before the queue's
+  // fullness is known, so its request does not wait for the distributor.
+  assign o_hist_clk_req = i_rd && (i_addr == REG_HIST_DATA);
 
   // CLOCK REQUEST
   // Every term is a flop here or in the unit that drives it, so no late
   // event logic of another unit reaches the clock gate.
-  assign o_clk_req = i_wr || i_rd || rb_valid_r || link_inject_r || i_status_any ||
+  assign o_clk_req = i_wr || i_rd || rb_valid_r || hist_rd_r || link_inject_r || hist_clear_r ||
+      i_status_any || i_hist_count || i_hist_saturated || i_hist_walk_start ||
       (cfg_disagree != '0);
 
   // ASSERTIONS
@@ -399,9 +561,25 @@ module sby_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd && i_wr));
   a_rb_follows_rd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd && !i_rb_full |=> o_rb_valid && o_rb.addr == $past(
+    rd_plain |=> o_rb_valid && o_rb.addr == $past(
       i_addr
-  ));
+  ) && o_rb.hist_sel == '0);
+  a_hist_rb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hist_rd |=> !o_rb_valid ##1 o_rb_valid && o_rb.addr == REG_HIST_DATA &&
+        o_rb.hist_sel == $past(
+      o_hist_rd_sel, 2
+  ) && o_rb.data == REG_DATA_W'($past(
+      i_hist_rd_data
+  )));
+  a_hist_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hist_rd |=> o_hist_rd_sel == $past(
+      o_hist_rd_sel
+  ) + HIST_SEL_W'(1));
+  a_hist_rd_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hist_rd |-> o_hist_clk_req);
+  a_hist_clear_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hist_clear |=> !o_hist_clear);
   a_col_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cnt_inc[CNT_COL_TIMEOUTS] <= INC_W'(NUM_GROUPS * CCOL_PER_GROUP) &&
@@ -414,11 +592,13 @@ module sby_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lanes_q != 2'd3 && eps_q >= EPS_W'(1) && eps_q <= EPS_W'(MAX_EPS) &&
         timeout_q >= TIMEOUT_W'(MIN_COL_TIMEOUT) && watermark_q <= EOC_FREE_W'(EOC_SLOTS) &&
-        period_q != '0);
+        period_q != '0 && hist_first_q <= REGION_W'(HIST_FIRST_MAX));
   a_gated_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_clk_req |-> cnt_nxt == cnt_r && cfg_we == '0 && cfg_disagree == '0 &&
-        link_inject_nxt == link_inject_r);
+        link_inject_nxt == link_inject_r && hist_clear_nxt == hist_clear_r &&
+        hist_regions_nxt == hist_regions_r && hist_saturated_nxt == hist_saturated_r &&
+        rb_valid_nxt == rb_valid_r && hist_rd == hist_rd_r);
 `endif
 
 endmodule

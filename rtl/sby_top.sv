@@ -80,6 +80,22 @@ module sby_top
   sby_readback_t rb;
   logic rb_full;
 
+  // TOT HISTOGRAM
+  logic hist_enable;
+  logic [REGION_W-1:0] hist_first;
+  logic hist_clear;
+  logic hist_valid;
+  logic hist_ready;
+  logic hist_rd;
+  logic [HIST_SEL_W-1:0] hist_rd_sel;
+  logic [HIST_CNT_W-1:0] hist_rd_data;
+  logic hist_count;
+  logic hist_saturated;
+  logic hist_walk_start;
+  logic hist_busy;
+  logic hist_clk_req;
+  logic regs_hist_clk_req;
+
   // FRONT END
   logic [NUM_GROUPS-1:0] eoc_wr_valid;
   sby_eoc_wr_t [NUM_GROUPS-1:0] eoc_wr;
@@ -112,6 +128,8 @@ module sby_top
   sby_block_t block;
 
   // SKID BUFFERS
+  logic enc_skid_valid;
+  logic enc_skid_ready;
   logic enc_in_valid;
   logic enc_in_ready;
   sby_beat_t enc_in_beat;
@@ -218,6 +236,17 @@ module sby_top
     .i_status_any      (status_any),
     .i_in_flight       (in_flight),
     .i_cmd_locked      (cmd_locked),
+    .o_hist_enable     (hist_enable),
+    .o_hist_first      (hist_first),
+    .o_hist_clear      (hist_clear),
+    .o_hist_rd         (hist_rd),
+    .o_hist_rd_sel     (hist_rd_sel),
+    .i_hist_rd_data    (hist_rd_data),
+    .i_hist_count      (hist_count),
+    .i_hist_saturated  (hist_saturated),
+    .i_hist_walk_start (hist_walk_start),
+    .i_hist_busy       (hist_busy),
+    .o_hist_clk_req    (regs_hist_clk_req),
     .o_rb_valid        (rb_valid),
     .o_rb              (rb),
     .i_rb_full         (rb_full),
@@ -302,6 +331,37 @@ module sby_top
     .o_clk_req         (clk_req[BR_BUILDER])
   );
 
+  // BUILDER OUTPUT FORK
+  // While ENABLE is set a beat goes to the encoder and the histogram together
+  // or waits, so each side sees a valid only when the other is ready.
+  assign build_ready = enc_skid_ready & (hist_ready | ~hist_enable);
+  assign enc_skid_valid = build_valid & (hist_ready | ~hist_enable);
+  assign hist_valid = build_valid & enc_skid_ready & hist_enable;
+
+  // TOT HISTOGRAM
+  // The offered beat and the read decode join the branch's request, so the
+  // first beat after ENABLE rises, a CLEAR and a read find the branch on.
+  assign clk_req[BR_HIST] = hist_clk_req | (build_valid & hist_enable) | regs_hist_clk_req;
+
+  sby_tot_hist u_tot_hist (
+    .i_clk        (gclk[BR_HIST]),
+    .i_rst_n      (i_rst_n),
+    .i_enable     (hist_enable),
+    .i_first      (hist_first),
+    .i_clear      (hist_clear),
+    .i_valid      (hist_valid),
+    .i_beat       (build_beat),
+    .o_ready      (hist_ready),
+    .i_rd         (hist_rd),
+    .i_rd_sel     (hist_rd_sel),
+    .o_rd_data    (hist_rd_data),
+    .o_count      (hist_count),
+    .o_saturated  (hist_saturated),
+    .o_walk_start (hist_walk_start),
+    .o_busy       (hist_busy),
+    .o_clk_req    (hist_clk_req)
+  );
+
   // HIT-MAP ENCODER
   // The encoder and the ToT packer share one branch.
   logic enc_clk_req;
@@ -315,9 +375,9 @@ module sby_top
   ) u_enc_skid (
     .i_clk     (gclk[BR_ENCODE]),
     .i_rst_n   (i_rst_n),
-    .i_valid   (build_valid),
+    .i_valid   (enc_skid_valid),
     .i_data    (build_beat),
-    .o_ready   (build_ready),
+    .o_ready   (enc_skid_ready),
     .o_valid   (enc_in_valid),
     .o_data    (enc_in_beat),
     .i_ready   (enc_in_ready),

@@ -12,6 +12,10 @@
 #define SBY_REG_POWER             0x07u
 #define SBY_REG_LINK_TEST         0x08u
 #define SBY_REG_LINK_WORD         0x09u
+#define SBY_REG_HIST_CTRL         0x0Bu
+#define SBY_REG_HIST_FIRST        0x0Cu
+#define SBY_REG_HIST_ADDR         0x0Du
+#define SBY_REG_HIST_DATA         0x0Eu
 #define SBY_REG_TRIG_ACCEPTED     0x10u
 #define SBY_REG_TRIG_REFUSED      0x11u
 #define SBY_REG_EOC_OVERFLOW      0x12u
@@ -23,6 +27,8 @@
 #define SBY_REG_READBACK_DROPPED  0x18u
 #define SBY_REG_IN_FLIGHT         0x19u
 #define SBY_REG_CHIP_STATUS       0x1Au
+#define SBY_REG_HIST_STATUS       0x1Cu
+#define SBY_REG_HIST_REGIONS      0x1Du
 #define SBY_REG_CHIP_ID_CODE      0x1Fu
 
 /* FORMAT fields */
@@ -81,6 +87,30 @@
 #define SBY_LINK_WORD_SHIFT         0u
 #define SBY_LINK_WORD_MASK          0xFFFFu
 
+/* ToT histogram fields and ranges */
+#define SBY_HIST_CTRL_ENABLE_SHIFT      0u
+#define SBY_HIST_CTRL_ENABLE_MASK       0x0001u
+#define SBY_HIST_CTRL_CLEAR_SHIFT       1u
+#define SBY_HIST_CTRL_CLEAR_MASK        0x0002u
+#define SBY_HIST_FIRST_SHIFT            0u
+#define SBY_HIST_FIRST_MASK             0x3FFFu
+#define SBY_HIST_FIRST_MAX              8960u
+#define SBY_HIST_ADDR_BIN_SHIFT         0u
+#define SBY_HIST_ADDR_BIN_MASK          0x000Fu
+#define SBY_HIST_ADDR_ROW_SHIFT         4u
+#define SBY_HIST_ADDR_ROW_MASK          0x0FF0u
+#define SBY_HIST_ADDR_MAX               4095u
+#define SBY_HIST_DATA_SHIFT             0u
+#define SBY_HIST_DATA_MASK              0x0FFFu
+#define SBY_HIST_DATA_MAX               4095u
+#define SBY_HIST_STATUS_BUSY_SHIFT      0u
+#define SBY_HIST_STATUS_BUSY_MASK       0x0001u
+#define SBY_HIST_STATUS_SATURATED_SHIFT 1u
+#define SBY_HIST_STATUS_SATURATED_MASK  0x0002u
+#define SBY_HIST_ROWS                   256u
+#define SBY_HIST_BINS                   16u
+#define SBY_HIST_REGION(ccol, qrow)     (((ccol) - 1u) * 192u + (qrow))
+
 /* Status fields */
 #define SBY_IN_FLIGHT_SHIFT          0u
 #define SBY_IN_FLIGHT_MASK           0x007Fu
@@ -99,6 +129,9 @@
 #define SBY_RST_POWER             0x0001u
 #define SBY_RST_LINK_TEST         0x0000u
 #define SBY_RST_LINK_WORD         0x0000u
+#define SBY_RST_HIST_CTRL         0x0000u
+#define SBY_RST_HIST_FIRST        0x0000u
+#define SBY_RST_HIST_ADDR         0x0000u
 #define SBY_CHIP_ID_CODE          0x5B01u
 
 /* Control block types, bits 63:56 of a block with the control sideband set */
@@ -109,6 +142,8 @@
 #define SBY_CTRL_TEST_START     0x04u
 #define SBY_READBACK_ADDR_SHIFT 48u
 #define SBY_READBACK_DATA_SHIFT 32u
+#define SBY_READBACK_HIST_SHIFT 0u
+#define SBY_READBACK_HIST_MASK  0x0FFFu
 
 /* Format marker payload, bits 6:0 of the block */
 #define SBY_MARKER_TREE_MASK      0x01u

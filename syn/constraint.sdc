@@ -88,8 +88,14 @@ set port_budgets {
     i_in_flight 8.0
     i_cmd_locked 8.5
     i_rb_full 8.5
+    i_hist_rd_data 3.0
     o_cfg 2.0
     o_link 2.0
+    o_hist_enable 2.0
+    o_hist_first 2.0
+    o_hist_rd_sel 2.0
+    o_hist_rd 6.5
+    o_hist_clk_req 10.0
     o_clk_req 5.0
   }
   sby_col_seq {
@@ -103,10 +109,10 @@ set port_budgets {
     o_clk_req 10.5
   }
   sby_skid_buffer {
-    i_valid 7.5
+    i_valid 7.0
     i_data 7.5
     i_ready 2.0
-    o_ready 2.5
+    o_ready 2.0
     o_clk_req 10.0
   }
   sby_hitmap_encoder {

@@ -28,11 +28,11 @@ localparam int unsigned SBY_BRANCH_FLOPS[28] = '{
     203,  // FRAMER 2
     203,  // FRAMER 3
     1594,  // TRIG_TABLE
-    404,  // REGS
+    504,  // REGS
     0  // HIST
 };
 
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 112;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 32191;
+localparam int unsigned SBY_TOTAL_FLOPS = 32291;
