@@ -102,8 +102,10 @@ a worst hold slack of +0.10 ns, so the other units keep 0.2 ns.
 in ``rtl/sby_top.sv``, with or without logic on either side. A clock request
 that passes the OR of a shared branch is checked from the unit that drives
 it. ``make unit-timing`` fails when a connection breaks the rule. For the
-current RTL it checks 92 connections, 88 of them at the default pair and the
+current RTL it checks 106 connections, 102 of them at the default pair and the
 three view connections and the pop at 0.6 and 0.5 ns, and every one holds.
+The ToT histogram is still a port list with no path, so its connections are
+not in that count (`Connections of the ToT histogram`_).
 
 The ports of ``sby_top`` lie outside that check. The block's own inputs
 (column buses, command port, serializer ready) assume the 0.2 ns minimum, so
@@ -121,7 +123,7 @@ is registered when it reaches only flops. ``syn/port_budgets.py`` then walks the
 ``rtl/sby_top.sv`` and lists every connection that is combinational in both
 units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
 both and fails when a pair leaves less than the margin. For the current RTL it
-lists 40 connections, grouped below by budget.
+lists 45 connections, grouped below by budget.
 
 .. list-table::
    :header-rows: 1
@@ -144,7 +146,7 @@ lists 40 connections, grouped below by budget.
      - 3.5
      - 8.0
    * - ``trigger_mgr.o_accepted``
-     - ``regs.i_trig_accepted``
+     - ``status_capture.i_trig_accepted``
      - 7.0
      - 4.5
    * - ``trigger_mgr.o_tag_rd_tag``
@@ -156,13 +158,22 @@ lists 40 connections, grouped below by budget.
      - 5.5
      - 6.0
    * - ``event_builder.o_hit_limit_trunc``
-     - ``regs.i_hit_limit_trunc``
+     - ``status_capture.i_hit_limit_trunc``
      - 7.0
      - 4.5
-   * - ``event_builder.o_valid``, ``o_beat``
-     - ``skid_buffer.i_valid``, ``i_data`` (encoder input)
+   * - ``event_builder.o_beat``
+     - ``skid_buffer.i_data`` (encoder input)
      - 4.0
      - 7.5
+   * - ``event_builder.o_valid``, through the fork in ``sby_top``
+     - ``skid_buffer.i_valid`` (encoder input)
+     - 4.0
+     - 7.0
+   * - ``event_builder.o_valid``, through the fork and the OR of the
+       histogram's branch in ``sby_top``
+     - ``power_ctrl.i_req``
+     - 4.0
+     - 1.0
    * - ``event_builder.o_pop``
      - ``eoc_buffer.i_pop``
      - 9.4
@@ -185,10 +196,19 @@ lists 40 connections, grouped below by budget.
      - 2.0
      - 9.5
    * - ``skid_buffer.o_ready``
-     - ``i_ready`` of the event builder, ToT packer, stream assembler and
-       block splitter
-     - 2.5
+     - ``i_ready`` of the event builder (through the fork in ``sby_top``),
+       ToT packer, stream assembler and block splitter
+     - 2.0
      - 9.0
+   * - ``regs.o_hist_enable``, through the fork in ``sby_top``
+     - ``event_builder.i_ready``, ``skid_buffer.i_valid``
+     - 2.0
+     - 9.0, 7.0
+   * - ``regs.o_hist_enable``, through the fork and the OR of the
+       histogram's branch
+     - ``power_ctrl.i_req``
+     - 2.0
+     - 1.0
    * - ``tot_packer.o_ready``
      - ``hitmap_encoder.i_ready``
      - 5.0
@@ -222,10 +242,18 @@ lists 40 connections, grouped below by budget.
      - ``regs.i_rb_full``
      - 3.0
      - 8.5
-   * - ``o_clk_req`` of the trigger manager, registers, column sequencer,
-       EoC buffer, event builder and lane framer
+   * - ``o_clk_req`` of the trigger manager, column sequencer, EoC buffer,
+       event builder and lane framer
      - ``power_ctrl.i_req``
      - 10.5
+     - 1.0
+   * - ``regs.o_clk_req``
+     - ``power_ctrl.i_req``
+     - 5.0
+     - 1.0
+   * - ``regs.o_hist_clk_req``, through the OR of the histogram's branch
+     - ``power_ctrl.i_req``
+     - 10.0
      - 1.0
    * - ``o_clk_req`` of the hit-map encoder, ToT packer, skid buffer, stream
        assembler, block splitter and lane distributor, through an OR in
@@ -239,17 +267,20 @@ outputs of the triplicated registers get 2.0 ns and their receivers keep the
 plain 9.5 ns. Every other driver through logic gets 3.0 ns at least, because
 after clock tree synthesis a unit's own clock latency (0.24 to 0.80 ns at the
 slow corner in the unit layouts) counts against its outputs and for its
-inputs. The event inputs of the
-register file are registered before they are counted, so only the clock
-request of ``sby_regs`` sees them within the cycle. Without that register the
-counter adders needed 5.3 to 5.5 ns on these inputs, while the SEU count took
-6.2 ns in the trigger manager, so the pair did not fit in 11.5 ns. The SEU
-count now leaves the trigger manager from a flop, and so do the column
-sequencer's timeout and error counts and the EoC buffer's free-slot count,
-so their connections keep the plain budgets. The last two had passed unit
-timing through logic, but in the EoC buffer's layout the free count missed
-its 4.0 ns output budget by 1.57 ns (clock latency and a long output wire),
-and the column counts had only 0.07 ns to spare before layout.
+inputs. The status events are registered in ``sby_status_capture`` before the
+register file counts them, and within the cycle only the capture's OR of all
+events, which ends in its ``o_any`` flop, sees them. The accepted trigger and
+the hit-limit truncation leave their units through logic with 7.0 ns, so the
+capture's two inputs get 4.5 ns, and every other event input is registered at
+both ends. Without a register the counter adders needed 5.3 to 5.5 ns on these
+inputs, while the SEU count took 6.2 ns in the trigger manager, so the pair
+did not fit in 11.5 ns. The SEU count now leaves the trigger manager from a
+flop, and so do the column sequencer's timeout and error counts and the EoC
+buffer's free-slot count, so their connections keep the plain budgets. The
+last two had passed unit timing through logic, but in the EoC buffer's layout
+the free count missed its 4.0 ns output budget by 1.57 ns (clock latency and a
+long output wire), and the column counts had only 0.07 ns to spare before
+layout.
 
 Units with a path from an input straight to an output (the skid-buffer
 ready chain, the pop from the EoC buffers through the event builder, every
@@ -313,6 +344,92 @@ synthesis. The budget moved to 5.5 ns on the builder's side and 6.0 ns on the
 trigger manager's, whose routed layout had 2.48 ns of slack on every path
 from ``i_retire_cnt``.
 
+The registers' clock request is an OR of flops and of the voters' disagree
+flags, since the status events reach it through the capture's ``o_any`` flop
+(``doc/microarchitecture.rst``, ToT histogram). Its inputs from other units
+(the decoder's read and write, ``o_any`` and the histogram's strobes) leave
+flops and arrive at the plain 3.0 ns, so ``o_clk_req`` gets 5.0 ns instead of
+10.5 ns, which leaves 2.0 ns for the OR behind those inputs. In
+``make unit-timing`` the request leaves the unit 3.94 ns after the edge
+before sizing and 3.73 ns after, from ``i_wr`` through two fanout buffers
+and the OR, and 0.86 ns after the edge from the unit's own flops. With the
+events in the OR it left at 9.72 ns of its 10.5 ns, and the layout missed by
+0.04 ns on the path from ``i_hit_limit_trunc``.
+
+``make unit-timing`` merges the three copies of each triplicated register of
+``sby_regs`` (302 flops in its netlist against 504 in the flop table), so the
+disagree flags are constant there and their path to ``o_clk_req`` is not
+timed. A separate synthesis of the same RTL with each ``sby_tmr_copy`` kept,
+timed with the same SDC before sizing, gives 2.12 ns from a copy's flop
+through the compare and the OR, 4.22 ns from ``i_wr``, and +0.778 ns of
+worst slack for the unit, on ``o_clk_req``.
+
+Connections of the ToT histogram
+--------------------------------
+
+The builder's output handshake is forked in ``sby_top`` by an AND on each
+side (``doc/microarchitecture.rst``, ToT histogram), and the voted
+``HIST_CTRL.ENABLE`` selects the fork. The AND takes the glue allowance, so
+the pairs through it must fit in 11.0 ns. The builder's budgets do not
+change (``o_valid`` 4.0 ns, ``i_ready`` 9.0 ns), so the encoder skid
+buffer's ``o_ready`` went from 2.5 to 2.0 ns and its ``i_valid`` from 7.5 to
+7.0 ns. Every instance of the skid buffer gets these budgets. Its ``o_ready``
+is one inverter behind a flop, and its ``i_valid`` reaches only the entry
+selects and the clock request. The beat itself does not pass the fork, so
+``i_data`` keeps 7.5 ns.
+
+A ``HIST_DATA`` read drives the histogram's ``i_rd`` in its sampling cycle
+through the address decode and the queue's fullness, both of which arrive
+with 8.5 ns. ``o_hist_rd`` gets 6.5 ns, which leaves 2.5 ns for that AND
+(1.72 ns used before sizing, from ``i_addr``). The histogram's branch is
+requested by the decode without the fullness (``o_hist_clk_req``, 10.0 ns
+through the OR of the branch). The voted ``ENABLE``, ``HIST_FIRST`` and
+``HIST_ADDR`` leave at the 2.0 ns of the other voted outputs, and the
+counter read out returns to a mux in front of the read-back block register,
+which gets 3.0 ns.
+
+The histogram's own budgets are set in its block of the SDC. For the pairs
+above to keep the margin, its side must stay within these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - histogram port
+     - other side
+     - other side (ns)
+     - histogram, at most (ns)
+   * - ``o_ready``, through the fork
+     - ``event_builder.i_ready``, ``skid_buffer.i_valid``
+     - 9.0, 7.0
+     - 2.0
+   * - ``i_valid``, through the fork
+     - ``event_builder.o_valid``, ``skid_buffer.o_ready``,
+       ``regs.o_hist_enable``
+     - 4.0, 2.0, 2.0
+     - 7.0
+   * - ``i_beat``
+     - ``event_builder.o_beat``
+     - 4.0
+     - 7.5
+   * - ``i_rd``
+     - ``regs.o_hist_rd``
+     - 6.5
+     - 5.0
+   * - ``o_rd_data``
+     - ``regs.i_hist_rd_data``
+     - 3.0
+     - 8.5
+   * - ``o_clk_req``, through the OR of the branch
+     - ``power_ctrl.i_req``
+     - 1.0
+     - 10.0
+
+``o_count``, ``o_saturated``, ``o_walk_start`` and ``o_busy`` leave flops
+and reach the registers at the plain 9.5 ns. The port list of
+``sby_tot_hist`` has no path yet, so ``make unit-timing`` finds no port
+classes for it and fails on that unit until its pipeline is written.
+
 How unit results compose
 ------------------------
 
@@ -362,15 +479,10 @@ buffered and timed like any other input.
      - ``i_pop`` to the registered empty flag
      - 2,791
    * - ``sby_lane_distributor``
-     - +0.522
-     - +1.564
+     - +0.400
+     - +1.447
      - ``i_rst_n`` to ``o_lane_pd``
-     - 145
-   * - ``sby_regs``
-     - +0.535
-     - +0.535
-     - ``i_trig_accepted`` to ``o_clk_req``
-     - 159
+     - 173
    * - ``sby_power_ctrl``
      - +0.576
      - +0.574
@@ -381,6 +493,11 @@ buffered and timed like any other input.
      - +0.565
      - ``i_valid`` to ``o_clk_req``
      - 231
+   * - ``sby_regs``
+     - +1.069
+     - +0.779
+     - ``i_addr`` to ``o_hist_rd``
+     - 208
    * - ``sby_skid_buffer``
      - +1.161
      - +1.161
@@ -411,6 +528,11 @@ buffered and timed like any other input.
      - +3.067
      - ``i_cfg_timeout`` to ``o_abort``
      - 241
+   * - ``sby_status_capture``
+     - +3.591
+     - +3.591
+     - ``i_hit_limit_trunc`` to the ``o_any`` flop
+     - 8
    * - ``sby_stream_assembler``
      - +4.158
      - +4.004
@@ -422,8 +544,9 @@ buffered and timed like any other input.
      - ``i_ready`` to ``o_ready``
      - 36
 
-All 14 units meet 12.5 ns after sizing, and every connection in the list
-above leaves the margin. The two sides of the view and pop loop were
+All 15 units meet 12.5 ns after sizing, and every connection in the list
+above leaves the margin. The ToT histogram is left out, because its port list
+has no path to time. The two sides of the view and pop loop were
 measured by ``./syn/unit_timing.sh sby_eoc_buffer sby_event_builder``, the
 two units of ``make unit-timing``, on the registered view and the budgets
 above. The EoC buffer's pop input has 2.1 ns
@@ -455,8 +578,9 @@ drive, and eight of them are four-input NAND, NOR or OR gates.
 The lane distributor's worst path after sizing starts at the reset, which
 forces the lanes' power-down within the cycle. That path has 9.5 + 4.0 -
 12.5 = 1.0 ns, from the plain budget of ``i_rst_n`` and the 4.0 ns of
-``o_lane_pd``. Its data paths had +1.599 ns before sizing (``i_fr_ready`` to
-``o_fr_valid``). Every other unit keeps at least +3.25 ns on its reset paths
+``o_lane_pd``. Its data paths had +1.447 ns before sizing (``i_fr_ready`` to
+``o_fr_valid``), 0.15 ns less than before the read-back queue took the
+12 bits of ``hist_sel``. Every other unit keeps at least +3.25 ns on its reset paths
 (the trigger manager).
 
 In the units without a failing path the repair only buffers for slew,
@@ -523,9 +647,9 @@ Caveats
   every input as arriving at the clock edge, so it may place a late port deep
   in a gate chain. The OpenROAD repair reads the real arrivals from the SDC,
   but it only buffers, sizes, clones gates and swaps pins, and it leaves a
-  path alone once it passes. The OR of the status events in ``sby_regs`` is
-  mapped as a chain of gates, which sets that unit's +0.70 ns before and
-  after sizing.
+  path alone once it passes. The status capture's OR of the 75 event bits
+  sits in front of a flop with 4.5 ns on its two late inputs, and keeps
+  +3.59 ns before and after sizing.
 - The slack before sizing leaves the reset input out, while the slack after
   sizing and the layout time it at the plain 3.0 ns. The lane distributor
   forces the lanes' power-down from the reset input within the cycle, so
