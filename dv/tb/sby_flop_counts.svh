@@ -29,10 +29,10 @@ localparam int unsigned SBY_BRANCH_FLOPS[28] = '{
     203,  // FRAMER 3
     1594,  // TRIG_TABLE
     504,  // REGS
-    0  // HIST
+    1231  // HIST
 };
 
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 112;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 32291;
+localparam int unsigned SBY_TOTAL_FLOPS = 33522;
