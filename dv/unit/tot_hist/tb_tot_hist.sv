@@ -325,8 +325,8 @@ module tb_tot_hist;
     check_bit(saturated, expect_saturated, "o_saturated");
     if (expect_saturated) saturated_strobes++;
 
-    // Clear walk
-    expect_walk = clear_waiting && pending.size() == 0;
+    // The walk starts after the cycle of the last count, never with a count
+    expect_walk = clear_waiting && pending.size() == 0 && count !== 1'b1;
     check_bit(walk_start, expect_walk, "o_walk_start");
     if (expect_walk) begin
       clear_waiting = 1'b0;
