@@ -8,6 +8,8 @@ dv/tb/sby_tb_cover.sv
 dv/tb/tb_top.sv
 dv/formal/lane_distributor/fv_lane_distributor_check.sv
 dv/tb/sby_tb_bind_lane_distributor.sv
+dv/formal/tot_hist/fv_tot_hist_check.sv
+dv/tb/sby_tb_bind_tot_hist.sv
 +incdir+dv/formal/event_limit
 dv/formal/event_limit/fv_beat_rules_pkg.sv
 dv/formal/event_limit/fv_input_order.sv
