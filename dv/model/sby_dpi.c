@@ -95,6 +95,15 @@ int sby_dec_last_error(void) { return sby_model_dec_last_error(); }
 
 int sby_dec_stream_chip_id(int s) { return sby_model_dec_stream_chip_id(s); }
 
+int sby_dec_num_parsed(void) { return sby_model_dec_num_parsed(); }
+
+void sby_dec_get_parsed(int index, int *ev, int *ccol, int *qrow, int *hitmap,
+                        svBitVecVal *tot) {
+  uint64_t value = 0;
+  sby_model_dec_get_parsed(index, ev, ccol, qrow, hitmap, &value);
+  vec64_put(tot, value);
+}
+
 /* LINK TEST PATTERNS */
 void sby_link_block(int code, int word, long long index, svBitVecVal *block) {
   vec64_put(block, sby_model_link_block(code, word, (uint64_t)index));
@@ -119,3 +128,22 @@ int sby_link_sync_block(int slot, const svBitVecVal *block,
   vec64_put(errors, mask);
   return count;
 }
+
+/* TOT HISTOGRAM */
+void sby_hist_clear(void) { sby_model_hist_clear(); }
+
+void sby_hist_reset(void) { sby_model_hist_reset(); }
+
+int sby_hist_set_first(int first) { return sby_model_hist_set_first(first); }
+
+int sby_hist_count(int ccol, int qrow, int hitmap, const svBitVecVal *tot) {
+  return sby_model_hist_count(ccol, qrow, hitmap, vec64_get(tot));
+}
+
+int sby_hist_counter(int sel) { return sby_model_hist_counter(sel); }
+
+int sby_hist_regions(void) { return sby_model_hist_regions(); }
+
+void sby_hist_write_regions(void) { sby_model_hist_write_regions(); }
+
+int sby_hist_saturated(void) { return sby_model_hist_saturated(); }

@@ -23,6 +23,7 @@ typedef struct {
   int qrow;
   int hitmap;
   uint64_t tot;
+  int event; /* decoder: the event that holds it */
 } region_t;
 
 /* BIT BUFFER */
@@ -390,6 +391,7 @@ static void dec_add_region(int ccol, int qrow, int hitmap, uint64_t tot) {
   dec.region[dec.num_regions].qrow = qrow;
   dec.region[dec.num_regions].hitmap = hitmap;
   dec.region[dec.num_regions].tot = tot;
+  dec.region[dec.num_regions].event = dec.num_events;
   dec.num_regions++;
 }
 
@@ -624,7 +626,7 @@ void sby_model_dec_get_event(int ev, int *tag, int *truncated,
 
 void sby_model_dec_get_region(int ev, int r, int *ccol, int *qrow,
                               int *hitmap, uint64_t *tot) {
-  static const region_t none = {0, 0, 0, 0};
+  static const region_t none = {0, 0, 0, 0, 0};
   const region_t *region = &none;
   if (ev >= 0 && ev < dec.num_events && r >= 0 &&
       r < dec.event[ev].num_regions)
@@ -636,6 +638,20 @@ void sby_model_dec_get_region(int ev, int r, int *ccol, int *qrow,
 }
 
 int sby_model_dec_num_streams(void) { return dec.num_streams; }
+
+int sby_model_dec_num_parsed(void) { return dec.num_regions; }
+
+void sby_model_dec_get_parsed(int index, int *ev, int *ccol, int *qrow,
+                              int *hitmap, uint64_t *tot) {
+  static const region_t none = {0, 0, 0, 0, -1};
+  const region_t *region =
+      index >= 0 && index < dec.num_regions ? &dec.region[index] : &none;
+  *ev = region->event;
+  *ccol = region->ccol;
+  *qrow = region->qrow;
+  *hitmap = region->hitmap;
+  *tot = region->tot;
+}
 
 void sby_model_dec_get_stream(int s, int *num_events, int *num_blocks,
                               int *payload_bits) {
@@ -795,3 +811,74 @@ int sby_model_link_sync_block(int slot, uint64_t block, uint64_t *errors) {
   if (errors) *errors = mask;
   return count;
 }
+
+/* TOT HISTOGRAM */
+static struct {
+  int first;
+  uint16_t counter[SBY_HIST_COUNTERS]; /* row above bin */
+  int regions;
+  int saturated;
+} hist;
+
+void sby_model_hist_clear(void) {
+  memset(hist.counter, 0, sizeof(hist.counter));
+  hist.regions = 0;
+  hist.saturated = 0;
+}
+
+void sby_model_hist_reset(void) {
+  sby_model_hist_clear();
+  hist.first = 0;
+}
+
+/* The whole written word is compared with the range, as for every numeric
+   register. */
+int sby_model_hist_set_first(int first) {
+  int word = first & 0xffff;
+  hist.first = word > SBY_HIST_FIRST_MAX ? SBY_HIST_FIRST_MAX : word;
+  return hist.first;
+}
+
+int sby_model_hist_first(void) { return hist.first; }
+
+int sby_model_hist_region_number(int ccol, int qrow) {
+  if (ccol < 1 || ccol > SBY_MAX_CCOL || qrow < 0 || qrow >= SBY_MAX_QROW)
+    return -1;
+  return (ccol - 1) * SBY_MAX_QROW + qrow;
+}
+
+int sby_model_hist_count(int ccol, int qrow, int hitmap, uint64_t tot) {
+  int number = sby_model_hist_region_number(ccol, qrow);
+  int row = number - hist.first;
+  int add[SBY_HIST_BINS] = {0};
+
+  if (number < 0 || row < 0 || row >= SBY_HIST_ROWS) return -1;
+
+  for (int pixel = 0; pixel < 16; pixel++)
+    if ((hitmap >> pixel) & 1) add[(tot >> (TOT_W * pixel)) & 0xf]++;
+
+  for (int bin = 0; bin < SBY_HIST_BINS; bin++) {
+    uint16_t *counter = &hist.counter[row * SBY_HIST_BINS + bin];
+    int sum;
+    if (add[bin] == 0) continue;
+    sum = *counter + add[bin];
+    if (sum >= SBY_HIST_CNT_MAX) {
+      sum = SBY_HIST_CNT_MAX;
+      hist.saturated = 1;
+    }
+    *counter = (uint16_t)sum;
+  }
+  if (hist.regions < SBY_HIST_REGIONS_MAX) hist.regions++;
+  return row;
+}
+
+int sby_model_hist_counter(int sel) {
+  if (sel < 0 || sel >= SBY_HIST_COUNTERS) return -1;
+  return hist.counter[sel];
+}
+
+int sby_model_hist_regions(void) { return hist.regions; }
+
+void sby_model_hist_write_regions(void) { hist.regions = 0; }
+
+int sby_model_hist_saturated(void) { return hist.saturated; }

@@ -58,6 +58,12 @@ int sby_model_dec_stream_error(int s); /* stream closed by an error */
 int sby_model_dec_errors(void);
 int sby_model_dec_last_error(void);
 
+/* Regions parsed so far in stream order, those of an unfinished event too.
+   ev is the number the event has or will have. */
+int sby_model_dec_num_parsed(void);
+void sby_model_dec_get_parsed(int index, int *ev, int *ccol, int *qrow,
+                              int *hitmap, uint64_t *tot);
+
 /* LINK TEST PATTERNS */
 #define SBY_LINK_OFF 0
 #define SBY_LINK_PRBS7 1
@@ -75,6 +81,33 @@ uint64_t sby_model_link_start_block(int code, int word);
 int sby_model_link_start_decode(uint64_t block, int *code, int *word);
 void sby_model_link_sync_reset(int slot, int code);
 int sby_model_link_sync_block(int slot, uint64_t block, uint64_t *errors);
+
+/* TOT HISTOGRAM */
+#define SBY_HIST_ROWS 256
+#define SBY_HIST_BINS 16
+#define SBY_HIST_COUNTERS (SBY_HIST_ROWS * SBY_HIST_BINS)
+#define SBY_HIST_CNT_MAX 4095
+#define SBY_HIST_REGIONS_MAX 0xffff
+#define SBY_HIST_FIRST_MAX (SBY_MAX_REGIONS - SBY_HIST_ROWS) /* 8960 */
+
+/* Counters, HIST_REGIONS and SATURATED to zero, as the walk of a clear */
+void sby_model_hist_clear(void);
+/* As after reset: cleared, window at 0 */
+void sby_model_hist_reset(void);
+/* HIST_FIRST write, returns the value stored (above 8960 stores 8960) */
+int sby_model_hist_set_first(int first);
+int sby_model_hist_first(void);
+/* (ccol - 1) x 192 + qrow, -1 off the matrix */
+int sby_model_hist_region_number(int ccol, int qrow);
+/* One region handed on with ENABLE set. Returns its row, or -1 when it
+   lies outside the window and is not counted. */
+int sby_model_hist_count(int ccol, int qrow, int hitmap, uint64_t tot);
+/* Counter of sel = row x 16 + bin (HIST_ADDR), -1 for a sel out of range */
+int sby_model_hist_counter(int sel);
+int sby_model_hist_regions(void);
+/* HIST_REGIONS written, any value clears it */
+void sby_model_hist_write_regions(void);
+int sby_model_hist_saturated(void);
 
 /* DPI-C */
 #ifdef SBY_MODEL_DPI
@@ -106,6 +139,17 @@ int sby_enc_errors(void);
 int sby_dec_errors(void);
 int sby_dec_last_error(void);
 int sby_dec_stream_chip_id(int s);
+int sby_dec_num_parsed(void);
+void sby_dec_get_parsed(int index, int *ev, int *ccol, int *qrow, int *hitmap,
+                        svBitVecVal *tot);
+void sby_hist_clear(void);
+void sby_hist_reset(void);
+int sby_hist_set_first(int first);
+int sby_hist_count(int ccol, int qrow, int hitmap, const svBitVecVal *tot);
+int sby_hist_counter(int sel);
+int sby_hist_regions(void);
+void sby_hist_write_regions(void);
+int sby_hist_saturated(void);
 void sby_link_block(int code, int word, long long index, svBitVecVal *block);
 void sby_link_start_block(int code, int word, svBitVecVal *block);
 int sby_link_start_decode(const svBitVecVal *block, int *code, int *word);

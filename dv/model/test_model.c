@@ -1105,6 +1105,243 @@ static void test_link_start_block(void) {
   result(name, before);
 }
 
+/* TOT HISTOGRAM */
+static uint64_t same_tot(int value) {
+  uint64_t tot = 0;
+  for (int i = 0; i < 16; i++) tot |= (uint64_t)(value & 0xf) << (4 * i);
+  return tot;
+}
+
+static int hist_row_sum(int row) {
+  int sum = 0;
+  for (int bin = 0; bin < SBY_HIST_BINS; bin++)
+    sum += sby_model_hist_counter(row * SBY_HIST_BINS + bin);
+  return sum;
+}
+
+static int hist_nonzero(void) {
+  int count = 0;
+  for (int sel = 0; sel < SBY_HIST_COUNTERS; sel++)
+    if (sby_model_hist_counter(sel) != 0) count++;
+  return count;
+}
+
+static void test_hist_full_region(void) {
+  const char *name = "hist_full_region";
+  int before = failed;
+  uint64_t ramp = 0;
+
+  sby_model_hist_reset();
+  check(sby_model_hist_count(1, 10, 0xffff, same_tot(7)) == 10, name,
+        "region (1, 10) not counted in row 10");
+  for (int bin = 0; bin < SBY_HIST_BINS; bin++)
+    check(sby_model_hist_counter(10 * SBY_HIST_BINS + bin) == (bin == 7 ? 16 : 0),
+          name, "row 10 bin %d holds %d", bin,
+          sby_model_hist_counter(10 * SBY_HIST_BINS + bin));
+  check(hist_nonzero() == 1, name, "%d counters nonzero", hist_nonzero());
+  check(sby_model_hist_regions() == 1 && !sby_model_hist_saturated(), name,
+        "regions %d saturated %d", sby_model_hist_regions(),
+        sby_model_hist_saturated());
+
+  /* pixel i with ToT i, then a partial map */
+  for (int i = 0; i < 16; i++) ramp |= (uint64_t)i << (4 * i);
+  sby_model_hist_count(2, 0, 0xffff, ramp);
+  for (int bin = 0; bin < SBY_HIST_BINS; bin++)
+    check(sby_model_hist_counter(192 * SBY_HIST_BINS + bin) == 1, name,
+          "ramp: row 192 bin %d holds %d", bin,
+          sby_model_hist_counter(192 * SBY_HIST_BINS + bin));
+  sby_model_hist_count(2, 0, 0x8001, ramp | 0xf0);
+  check(sby_model_hist_counter(192 * SBY_HIST_BINS + 0) == 2 &&
+            sby_model_hist_counter(192 * SBY_HIST_BINS + 15) == 2 &&
+            hist_row_sum(192) == 18,
+        name, "pixels 0 and 15 of a partial map not counted alone");
+  check(sby_model_hist_regions() == 3, name, "regions %d",
+        sby_model_hist_regions());
+
+  sby_model_hist_clear();
+  check(hist_nonzero() == 0 && sby_model_hist_regions() == 0 &&
+            !sby_model_hist_saturated(),
+        name, "clear left counts");
+  result(name, before);
+}
+
+static void test_hist_saturation(void) {
+  const char *name = "hist_saturation";
+  int before = failed;
+  int sel = 5 * SBY_HIST_BINS + 3;
+
+  sby_model_hist_reset();
+  for (int i = 0; i < 255; i++) sby_model_hist_count(1, 5, 0xffff, same_tot(3));
+  check(sby_model_hist_counter(sel) == 4080 && !sby_model_hist_saturated(),
+        name, "255 full regions: %d, saturated %d",
+        sby_model_hist_counter(sel), sby_model_hist_saturated());
+  sby_model_hist_count(1, 5, 0x7fff, same_tot(3));
+  check(sby_model_hist_counter(sel) == 4095 && sby_model_hist_saturated(),
+        name, "4080 + 15: %d, saturated %d", sby_model_hist_counter(sel),
+        sby_model_hist_saturated());
+  sby_model_hist_count(1, 5, 0xffff, same_tot(3));
+  check(sby_model_hist_counter(sel) == 4095, name, "past 4095: %d",
+        sby_model_hist_counter(sel));
+
+  /* one short of the top, then past it in one region */
+  sby_model_hist_clear();
+  for (int i = 0; i < 255; i++) sby_model_hist_count(1, 6, 0xffff, same_tot(9));
+  sby_model_hist_count(1, 6, 0x3fff, same_tot(9));
+  check(sby_model_hist_counter(6 * SBY_HIST_BINS + 9) == 4094 &&
+            !sby_model_hist_saturated(),
+        name, "4080 + 14: %d, saturated %d",
+        sby_model_hist_counter(6 * SBY_HIST_BINS + 9),
+        sby_model_hist_saturated());
+  sby_model_hist_count(1, 6, 0xffff, same_tot(9));
+  check(sby_model_hist_counter(6 * SBY_HIST_BINS + 9) == 4095 &&
+            sby_model_hist_saturated() && hist_row_sum(6) == 4095,
+        name, "4094 + 16: %d, saturated %d",
+        sby_model_hist_counter(6 * SBY_HIST_BINS + 9),
+        sby_model_hist_saturated());
+
+  /* HIST_REGIONS saturates at 0xffff and is cleared by a write */
+  for (int i = 0; i < 70000; i++) sby_model_hist_count(1, 7, 0x1, 0);
+  check(sby_model_hist_regions() == 0xffff, name, "regions %d",
+        sby_model_hist_regions());
+  sby_model_hist_write_regions();
+  check(sby_model_hist_regions() == 0 && sby_model_hist_saturated(), name,
+        "regions write: regions %d, saturated %d", sby_model_hist_regions(),
+        sby_model_hist_saturated());
+  result(name, before);
+}
+
+static void test_hist_window_edges(void) {
+  const char *name = "hist_window_edges";
+  int before = failed;
+  const int firsts[] = {1, 191, 1000, 4480, 8959, 8960};
+
+  check(sby_model_hist_region_number(1, 0) == 0 &&
+            sby_model_hist_region_number(48, 191) == 9215 &&
+            sby_model_hist_region_number(2, 0) == 192 &&
+            sby_model_hist_region_number(0, 5) < 0 &&
+            sby_model_hist_region_number(49, 0) < 0 &&
+            sby_model_hist_region_number(3, 192) < 0,
+        name, "region numbers");
+
+  for (size_t f = 0; f < sizeof(firsts) / sizeof(firsts[0]); f++) {
+    int first = firsts[f];
+    int offsets[4] = {-1, 0, 255, 256};
+    int rows[4] = {-1, 0, 255, -1};
+    sby_model_hist_reset();
+    check(sby_model_hist_set_first(first) == first, name, "first %d stored",
+          first);
+    for (int k = 0; k < 4; k++) {
+      int number = first + offsets[k];
+      int row;
+      if (number < 0 || number >= SBY_MAX_REGIONS) continue;
+      row = sby_model_hist_count(number / 192 + 1, number % 192, 0x0101,
+                                 same_tot(k + 1));
+      check(row == rows[k], name, "first %d, region %d: row %d, expected %d",
+            first, number, row, rows[k]);
+    }
+    check(sby_model_hist_counter(0 * SBY_HIST_BINS + 2) == 2 &&
+              sby_model_hist_counter(255 * SBY_HIST_BINS + 3) == 2 &&
+              hist_nonzero() == 2 && sby_model_hist_regions() == 2,
+          name, "first %d: rows 0 and 255 alone hold counts", first);
+  }
+
+  /* region 0 and region 9215 */
+  sby_model_hist_reset();
+  check(sby_model_hist_count(1, 0, 0xffff, same_tot(15)) == 0 &&
+            sby_model_hist_counter(15) == 16,
+        name, "region 0 with the window at 0");
+  check(sby_model_hist_count(48, 191, 0xffff, 0) < 0, name,
+        "region 9215 counted with the window at 0");
+  sby_model_hist_set_first(8960);
+  check(sby_model_hist_count(48, 191, 0xffff, 0) == 255 &&
+            sby_model_hist_counter(255 * SBY_HIST_BINS) == 16,
+        name, "region 9215 with the window at 8960");
+  check(sby_model_hist_count(1, 0, 0xffff, 0) < 0, name,
+        "region 0 counted with the window at 8960");
+
+  /* clamped writes */
+  check(sby_model_hist_set_first(8961) == 8960 &&
+            sby_model_hist_set_first(0x3fff) == 8960 &&
+            sby_model_hist_set_first(0xffff) == 8960 &&
+            sby_model_hist_set_first(0x10005) == 5 &&
+            sby_model_hist_first() == 5,
+        name, "HIST_FIRST clamping");
+  result(name, before);
+}
+
+/* Against a plain sum of pixels, on random regions that stay far from 4095 */
+static void test_hist_random(void) {
+  const char *name = "hist_random";
+  int before = failed;
+  static int want[SBY_HIST_COUNTERS];
+  int regions = 0;
+  int first = 3000 + rng_below(1000);
+
+  memset(want, 0, sizeof(want));
+  sby_model_hist_reset();
+  sby_model_hist_set_first(first);
+  for (int i = 0; i < 20000; i++) {
+    int number = first - 20 + rng_below(296);
+    int hitmap = 1 + rng_below(0xffff);
+    uint64_t tot = rng();
+    sby_model_hist_count(number / 192 + 1, number % 192, hitmap, tot);
+    if (number < first || number >= first + 256) continue;
+    regions++;
+    for (int pixel = 0; pixel < 16; pixel++)
+      if ((hitmap >> pixel) & 1)
+        want[(number - first) * 16 + (int)((tot >> (4 * pixel)) & 0xf)]++;
+  }
+  for (int sel = 0; sel < SBY_HIST_COUNTERS; sel++)
+    check(sby_model_hist_counter(sel) == want[sel], name,
+          "counter %d: %d, sum of pixels %d", sel, sby_model_hist_counter(sel),
+          want[sel]);
+  check(sby_model_hist_regions() == regions && !sby_model_hist_saturated(),
+        name, "regions %d of %d", sby_model_hist_regions(), regions);
+  result(name, before);
+}
+
+/* Regions parsed so far carry the number of their event */
+static void test_dec_parsed(void) {
+  const char *name = "dec_parsed";
+  int before = failed;
+  test_format_t fmt = {1, 1, 0, 0, 0};
+  int count = 6;
+  int parsed = 0;
+
+  for (int ev = 0; ev < count; ev++) make_event(&events[ev], 30);
+  events[2].num_regions = 0;
+  sby_model_enc_stream_begin(fmt.tree, fmt.tot_en, 0, 0, 0);
+  for (int ev = 0; ev < count; ev++) {
+    sby_model_enc_event_begin(events[ev].tag);
+    for (int r = 0; r < events[ev].num_regions; r++)
+      sby_model_enc_region(events[ev].region[r].ccol, events[ev].region[r].qrow,
+                           events[ev].region[r].hitmap,
+                           events[ev].region[r].tot);
+    sby_model_enc_event_end(0);
+  }
+  sby_model_dec_reset();
+  sby_model_dec_format(fmt.tree, fmt.tot_en, 0);
+  for (int b = 0, n = sby_model_enc_stream_end(); b < n; b++) {
+    sby_model_dec_block(sby_model_enc_get_block(b));
+    check(sby_model_dec_num_parsed() >= parsed, name, "parsed count fell");
+    parsed = sby_model_dec_num_parsed();
+  }
+  for (int ev = 0, index = 0; ev < count; ev++) {
+    for (int r = 0; r < events[ev].num_regions; r++, index++) {
+      int got_ev, ccol, qrow, hitmap;
+      uint64_t tot;
+      sby_model_dec_get_parsed(index, &got_ev, &ccol, &qrow, &hitmap, &tot);
+      check(got_ev == ev && ccol == events[ev].region[r].ccol &&
+                qrow == events[ev].region[r].qrow &&
+                hitmap == events[ev].region[r].hitmap &&
+                tot == (events[ev].region[r].tot & tot_mask(hitmap)),
+            name, "parsed region %d is event %d (%d, %d), expected event %d",
+            index, got_ev, ccol, qrow, ev);
+    }
+  }
+  result(name, before);
+}
+
 int main(void) {
   test_reference_example();
   test_all_hitmaps();
@@ -1123,6 +1360,11 @@ int main(void) {
   test_link_prbs_period();
   test_link_flip_errors();
   test_link_start_block();
+  test_hist_full_region();
+  test_hist_saturation();
+  test_hist_window_edges();
+  test_hist_random();
+  test_dec_parsed();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
