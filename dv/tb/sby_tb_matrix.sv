@@ -46,6 +46,18 @@ module sby_tb_matrix (
   int first_beat_error_ccol = 0;
   bit keep_after_abort = 0;  // held answers and stalled drains survive an abort
 
+  // CALIBRATION WORKLOAD, SET BY THE TESTS
+  // Every accepted trigger without directed hits gets the same whole regions
+  // with new random ToT, as in a charge-injection scan.
+  bit calib_on = 0;
+  bit calib_with_clusters = 0;  // keep the generator's clusters beside the regions
+  int calib_first = 0;  // region number, (ccol - 1) x 192 + qrow
+  int calib_regions = 256;  // consecutive region numbers from calib_first
+  int calib_pixels = 16;  // hit pixels per region
+  int calib_tot_low = 0;
+  int calib_tot_high = 15;
+  sby_tb_rng calib_rng = new(97);
+
   initial begin
     o_col_stat_valid = '0;
     o_col_stat_hits = '0;
@@ -122,6 +134,31 @@ module sby_tb_matrix (
       end
       default: ;
     endcase
+  endfunction
+
+  function automatic void calibration_regions(sby_tb_trigger trig);
+    sby_tb_hit_set hits = new();
+    int hitmap;
+    int number;
+    bit [63:0] tot;
+    if (calib_with_clusters)
+      foreach (trig.regions[i])
+      hits.add_region(trig.regions[i].ccol, trig.regions[i].qrow, trig.regions[i].hitmap,
+                      trig.regions[i].tot);
+    for (int r = 0; r < calib_regions; r++) begin
+      number = calib_first + r;
+      if (number < 0 || number >= MATRIX_CCOLS * MATRIX_QROWS) continue;
+      hitmap = 0;
+      if (calib_pixels >= 16) hitmap = 'hFFFF;
+      else while (popcount16(hitmap) < calib_pixels) hitmap[calib_rng.below(16)] = 1'b1;
+      tot = '0;
+      for (int p = 0; p < 16; p++)
+      tot[4*p+:4] = 4'(calib_tot_low + calib_rng.below(calib_tot_high - calib_tot_low + 1));
+      hits.add_region(number / MATRIX_QROWS + 1, number % MATRIX_QROWS, hitmap, tot);
+    end
+    hits.to_regions(trig.regions);
+    trig.num_hits = hits.num_hits();
+    trig.count_regions();
   endfunction
 
   // ANSWERS AND BEATS
@@ -270,9 +307,12 @@ module sby_tb_matrix (
     int column;
     longint due;
     longint timeout;
+    int directed;
 
     // Trigger strobe
+    directed = sb.gen.directed.size();
     trig = sb.trigger_slot(cycle, i_mat_trig, int'(i_mat_trig_itag));
+    if (trig != null && calib_on && sb.gen.directed.size() == directed) calibration_regions(trig);
     if (trig != null) begin
       itagl = trig.itagl;
       for (int c = 0; c < MATRIX_CCOLS; c++) begin

@@ -54,6 +54,28 @@ package sby_tb_pkg;
     output int num_blocks,
     output int payload_bits
   );
+  import "DPI-C" function int sby_dec_num_parsed();
+  import "DPI-C" function void sby_dec_get_parsed(
+    input int index,
+    output int ev,
+    output int ccol,
+    output int qrow,
+    output int hitmap,
+    output bit [63:0] tot
+  );
+  import "DPI-C" function void sby_hist_clear();
+  import "DPI-C" function void sby_hist_reset();
+  import "DPI-C" function int sby_hist_set_first(input int first);
+  import "DPI-C" function int sby_hist_count(
+    input int ccol,
+    input int qrow,
+    input int hitmap,
+    input bit [63:0] tot
+  );
+  import "DPI-C" function int sby_hist_counter(input int sel);
+  import "DPI-C" function int sby_hist_regions();
+  import "DPI-C" function void sby_hist_write_regions();
+  import "DPI-C" function int sby_hist_saturated();
   import "DPI-C" function void sby_link_block(
     input int code,
     input int word,
@@ -111,6 +133,10 @@ package sby_tb_pkg;
   localparam int ADDR_POWER = 'h07;
   localparam int ADDR_LINK_TEST = 'h08;
   localparam int ADDR_LINK_WORD = 'h09;
+  localparam int ADDR_HIST_CTRL = 'h0B;
+  localparam int ADDR_HIST_FIRST = 'h0C;
+  localparam int ADDR_HIST_ADDR = 'h0D;
+  localparam int ADDR_HIST_DATA = 'h0E;
   localparam int ADDR_TRIG_ACCEPTED = 'h10;
   localparam int ADDR_TRIG_REFUSED = 'h11;
   localparam int ADDR_EOC_OVERFLOW = 'h12;
@@ -122,12 +148,26 @@ package sby_tb_pkg;
   localparam int ADDR_READBACK_DROPPED = 'h18;
   localparam int ADDR_IN_FLIGHT = 'h19;
   localparam int ADDR_CHIP_STATUS = 'h1A;
+  localparam int ADDR_HIST_STATUS = 'h1C;
+  localparam int ADDR_HIST_REGIONS = 'h1D;
   localparam int ADDR_CHIP_ID_CODE = 'h1F;
 
   localparam int BLOCK_IDLE = 'h01;
   localparam int BLOCK_READBACK = 'h02;
   localparam int BLOCK_FORMAT = 'h03;
   localparam int BLOCK_TEST_START = 'h04;
+  localparam int READBACK_SEL_W = 12;  // bits 11:0 of a HIST_DATA read-back block
+
+  // TOT HISTOGRAM
+  localparam int HIST_WINDOW = 256;
+  localparam int HIST_TOT_BINS = 16;
+  localparam int HIST_COUNTERS = HIST_WINDOW * HIST_TOT_BINS;
+  localparam int HIST_COUNT_MAX = 4095;
+  localparam int HIST_FIRST_LIMIT = MATRIX_CCOLS * MATRIX_QROWS - HIST_WINDOW;  // 8960
+  localparam int HIST_ENABLE = 'h1;  // HIST_CTRL
+  localparam int HIST_CLEAR = 'h2;  // HIST_CTRL action, reads as 0
+  localparam int HIST_BUSY = 'h1;  // HIST_STATUS
+  localparam int HIST_SATURATED = 'h2;  // HIST_STATUS
 
   // TYPES
   typedef struct {
@@ -172,6 +212,7 @@ package sby_tb_pkg;
   longint blocks_taken = 0;  // every block the serializers took, idle ones too
   int overlap_cycles = 0;  // cycles with a status answer and a beat in one group
   int aborts_seen = 0;
+  bit hist_model_on = 0;  // regions decoded from the stream count into the C histogram
 
   // Stimulus knobs
   int col_extra_latency = 0;  // random extra cycles on top of the nominal two

@@ -37,6 +37,11 @@ class sby_tb_scoreboard;
   int allowed_read_drops;
   int predicted_cmd_errors;
 
+  // TOT HISTOGRAM
+  int hist_parsed;  // decoded regions already offered to the C histogram
+  int hist_sel_seen[$];  // bits 11:0 of each HIST_DATA read-back block, in dealt order
+  int hist_data_seen[$];
+
   // DATA BLOCKS
   bit [63:0] blocks[$];
   sby_tb_format_t block_format[$];
@@ -90,6 +95,8 @@ class sby_tb_scoreboard;
     shadow[ADDR_POWER] = 1;
     shadow[ADDR_LINK_TEST] = 0;
     shadow[ADDR_LINK_WORD] = 0;
+    shadow[ADDR_HIST_CTRL] = 0;
+    shadow[ADDR_HIST_FIRST] = 0;
     value_from.delete();
     value_held.delete();
     foreach (shadow[addr]) begin
@@ -98,6 +105,11 @@ class sby_tb_scoreboard;
     end
     format_history = '{'h0002};
     lanes_history = '{0};
+    hist_model_on = 0;
+    hist_parsed = 0;
+    hist_sel_seen.delete();
+    hist_data_seen.delete();
+    sby_hist_reset();
     sby_dec_reset();
     set_format(RESET_FORMAT);
   endfunction
@@ -117,8 +129,8 @@ class sby_tb_scoreboard;
   endfunction
 
   // Numeric registers compare the whole written word with their range, and
-  // only FORMAT, POWER and LINK_TEST ignore the bits above their fields.
-  // INJECT reads as 0.
+  // only FORMAT, POWER, LINK_TEST and HIST_CTRL ignore the bits above their
+  // fields. INJECT and CLEAR read as 0.
   static function int clamp(int addr, int data);
     int word = data & 'hFFFF;
     case (addr)
@@ -132,11 +144,18 @@ class sby_tb_scoreboard;
       ADDR_POWER: return word & 1;
       ADDR_LINK_TEST: return word & 'h7;
       ADDR_LINK_WORD: return word;
+      ADDR_HIST_CTRL: return word & HIST_ENABLE;
+      ADDR_HIST_FIRST: return (word > HIST_FIRST_LIMIT) ? HIST_FIRST_LIMIT : word;
       default: return 0;
     endcase
   endfunction
 
+  // The C histogram takes the window, CLEAR and HIST_REGIONS writes when the
+  // driver decodes them, which is exact on an idle chip.
   function void on_write_cmd(int addr, int data);
+    if (addr == ADDR_HIST_FIRST) void'(sby_hist_set_first(data & 'hFFFF));
+    if (addr == ADDR_HIST_CTRL && (data & HIST_CLEAR) != 0) sby_hist_clear();
+    if (addr == ADDR_HIST_REGIONS) sby_hist_write_regions();
     if (!shadow.exists(addr)) return;
     shadow[addr] = clamp(addr, data);
     value_from[addr].push_back(cycle + 2);
@@ -152,6 +171,8 @@ class sby_tb_scoreboard;
     if (shadow.exists(addr)) return shadow[addr];
     if (addr == ADDR_CHIP_ID_CODE) return 'h5B01;
     if (addr >= ADDR_TRIG_ACCEPTED && addr <= ADDR_CHIP_STATUS) return -1;
+    if (addr inside {ADDR_HIST_ADDR, ADDR_HIST_DATA, ADDR_HIST_STATUS, ADDR_HIST_REGIONS})
+      return -1;
     return 0;
   endfunction
 
@@ -165,9 +186,15 @@ class sby_tb_scoreboard;
     return entry.id;
   endfunction
 
-  // Reads dropped by a full read-back queue leave gaps in the order
-  function void on_readback(int addr, int data, longint now = -1);
+  // Reads dropped by a full read-back queue leave gaps in the order. Reads of
+  // HIST_DATA all look alike here, so their blocks are also kept apart with
+  // the row and bin they carry.
+  function void on_readback(int addr, int data, longint now = -1, int hist_sel = 0);
     read_cmd_t entry;
+    if (addr == ADDR_HIST_DATA) begin
+      hist_sel_seen.push_back(hist_sel);
+      hist_data_seen.push_back(data);
+    end
     while (pending_reads.size() > 0 && pending_reads[0].addr != addr) begin
       void'(pending_reads.pop_front());
       dropped_reads++;
@@ -271,6 +298,38 @@ class sby_tb_scoreboard;
               ),
               code
               ));
+    hist_feed();
+  endfunction
+
+  // TOT HISTOGRAM FEED
+  // Every region the decoder parses while hist_model_on is set counts once.
+  // A stream without ToT counts the injected ToT of the pixels that the
+  // decoder reproduced, since the histogram counts the region's own ToT.
+  function void hist_feed();
+    int parsed = sby_dec_num_parsed();
+    for (int i = hist_parsed; i < parsed; i++) if (hist_model_on) hist_count_parsed(i);
+    hist_parsed = parsed;
+  endfunction
+
+  function void hist_count_parsed(int index);
+    int ev;
+    int ccol;
+    int qrow;
+    int hitmap;
+    int reproduced = 0;
+    bit [63:0] tot;
+    sby_dec_get_parsed(index, ev, ccol, qrow, hitmap, tot);
+    if (!dec_format.tot_en) begin
+      tot = '0;
+      if (ev < accepted.size())
+        foreach (accepted[ev].regions[i])
+        if (accepted[ev].regions[i].ccol == ccol && accepted[ev].regions[i].qrow == qrow) begin
+          reproduced = hitmap & accepted[ev].regions[i].hitmap;
+          tot = accepted[ev].regions[i].tot & tot_mask(reproduced);
+        end
+      hitmap = reproduced;
+    end
+    void'(sby_hist_count(ccol, qrow, hitmap, tot));
   endfunction
 
   // EVENT CHECK AGAINST THE INJECTED HITS

@@ -2334,6 +2334,7 @@ module sby_tb_tests (
   `include "sby_tb_tests_probe.svh"
   `include "sby_tb_tests_link_patterns.svh"
   `include "sby_tb_tests_link.svh"
+  `include "sby_tb_hist.svh"
 
   // MAIN
   initial begin
