@@ -2335,6 +2335,7 @@ module sby_tb_tests (
   `include "sby_tb_tests_link_patterns.svh"
   `include "sby_tb_tests_link.svh"
   `include "sby_tb_hist.svh"
+  `include "sby_tb_tests_hist.svh"
 
   // MAIN
   initial begin
@@ -2398,6 +2399,7 @@ module sby_tb_tests (
         if (!found) run_probe_test(test_name, found);
         if (!found) run_link_pattern_test(test_name, found);
         if (!found) run_link_test(test_name, found);
+        if (!found) run_hist_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase
