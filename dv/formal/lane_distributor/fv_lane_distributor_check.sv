@@ -435,9 +435,11 @@ module fv_lane_distributor_check
   // The formal harness numbers the read-back blocks itself, so the expected
   // block is its number. In simulation the pushed entries are kept by number.
   logic [RB_W-1:0] rb_expect;
+  logic [HIST_SEL_W-1:0] rb_sel_expect;
 
 `ifdef FORMAL
   assign rb_expect = {REG_ADDR_W'(0), REG_DATA_W'(rb_out_seq_r)};
+  assign rb_sel_expect = HIST_SEL_W'(rb_out_seq_r);
 `else
   sby_readback_t [2**SEQ_W-1:0] rb_model_r;
 
@@ -447,7 +449,8 @@ module fv_lane_distributor_check
     end
   end
 
-  assign rb_expect = rb_model_r[rb_out_seq_r];
+  assign rb_expect = {rb_model_r[rb_out_seq_r].addr, rb_model_r[rb_out_seq_r].data};
+  assign rb_sel_expect = rb_model_r[rb_out_seq_r].hist_sel;
 `endif
 
   // TRACKED BLOCKS
@@ -704,6 +707,7 @@ module fv_lane_distributor_check
   assign readback_ok = (rb_pending_r <= SEQ_W'(READBACK_DEPTH)) &&
       (i_rb_full == (rb_pending_r == SEQ_W'(READBACK_DEPTH))) && (!rb_deal || (rb_pending_r != '0
       && deal_data[BLOCK_W-CTRL_TYPE_W-1-:RB_W] == rb_expect &&
+      deal_data[BLOCK_W-CTRL_TYPE_W-RB_W-1:0] == {(BLOCK_W - CTRL_TYPE_W - RB_W - HIST_SEL_W)'(0), rb_sel_expect} &&
       (!i_valid || service_r >= i_service_period)));
 
   // LINK TEST CHECKS
