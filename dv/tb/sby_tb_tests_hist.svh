@@ -553,7 +553,11 @@
       );
     else $display("  the flop table has no HIST branch");
     hist_scan_end(4, "power scan", counts, dropped);
-    finish_checks();
+
+    // power_measure has closed the event checks, so only the reads are left
+    drain();
+    reasm.check_empty();
+    sb.check_epoch(1'b1);
   endtask
 
   task automatic run_hist_test(string name, output bit found);
