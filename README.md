@@ -18,7 +18,9 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
                │              │                              │
                │              └──────── event_builder ◄──────┘
                │                             │
-               │   hitmap_encoder ◄──────────┘
+               │   hitmap_encoder ◄──────────┤
+               │        │                    ▼
+               ├◄─ counts ─────────── tot_hist (SRAM)
                │        │
                │        ▼
                │   tot_packer ─► stream_assembler ─► block_splitter
@@ -26,7 +28,8 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
                └─ read-back ──────────► lane_distributor ◄┘
                                               │
                           lanes 0..3 ◄─ 4 x lane_framer + link_pattern
- power_ctrl: one clock gate per branch (27 branches)
+ power_ctrl: one clock gate per branch (28 branches)
+ status_capture: status events registered on the free-running clock
 ```
 
 ## Features
@@ -56,6 +59,12 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
   counter, each after a test-start control block, with format markers at
   the stop and a one-bit error injection. Data, read-back blocks and
   triggers wait behind the stopped deal and leave after the test.
+- A ToT histogram for calibration: for each region of a 256-region window
+  set by `HIST_FIRST`, 16 saturating 12-bit counters of the ToT values of
+  the hit pixels that leave in the stream, counted while `HIST_CTRL.ENABLE`
+  is set and read out through `HIST_ADDR` and `HIST_DATA` read-back blocks
+  that carry the row and bin of their counter. It holds three SRAM macros
+  and counts one region every two cycles.
 
 The specification is `doc/interface.rst`. The unit contracts are in
 `doc/microarchitecture.rst`, and the design-review findings with their tests
