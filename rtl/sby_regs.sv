@@ -584,6 +584,9 @@ module sby_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cnt_inc[CNT_COL_TIMEOUTS] <= INC_W'(NUM_GROUPS * CCOL_PER_GROUP) &&
         cnt_inc[CNT_COL_ERRORS] <= INC_W'(2 * NUM_GROUPS * CCOL_PER_GROUP));
+  a_clear_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hist_clear |-> $past(cfg_we[CFG_HIST_CTRL] && i_wdata[HIST_CTRL_CLEAR_BIT]));
   a_inject_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link_inject |=> !o_link_inject);
   a_inject_not_off :
