@@ -45,6 +45,16 @@ ifeq ($(SBY_UNIT),eoc_buffer)
 export HOLD_SLACK_MARGIN = 0.45
 endif
 
+# SETUP MARGIN
+# In the EoC buffer's layout of the registered view, the hold repair put two
+# delay cells (1.18 ns at the slow corner) on the path from i_pop to the view
+# flops, which then missed setup by 0.27 ns with extracted parasitics. The
+# repair keeps 0.4 ns of setup slack on global-route parasitics, so hold
+# delay goes on other branches or not at all.
+ifeq ($(SBY_UNIT),eoc_buffer)
+export SETUP_SLACK_MARGIN = 0.4
+endif
+
 # POWER GRID
 export PDN_TCL = $(SBY_ROOT)/syn/pnr_pdn.tcl
 
