@@ -40,7 +40,8 @@ class sby_tb_reassembler;
           return;
         end
         BLOCK_READBACK: begin
-          if (data[31:0] != '0)
+          if (data[31:12] != '0 ||
+              (data[55:48] != sby_pkg::REG_HIST_DATA && data[11:0] != '0))
             tb_fail($sformatf("lane %0d read-back block %016h has stray bits", lane, data));
         end
         BLOCK_FORMAT: begin
@@ -84,7 +85,7 @@ class sby_tb_reassembler;
         readback_gap.push_back(data_since_readback);
         readback_data_index.push_back(data_seen);
         data_since_readback = 0;
-        sb.on_readback(int'(entry[55:48]), int'(entry[47:32]), now);
+        sb.on_readback(int'(entry[55:48]), int'(entry[47:32]), now, int'(entry[11:0]));
       end else begin
         data_seen++;
         data_since_readback++;

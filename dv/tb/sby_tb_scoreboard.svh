@@ -29,11 +29,13 @@ class sby_tb_scoreboard;
   int value_held[int][$];
   read_cmd_t pending_reads[$];
   int read_value[int];
+  int read_sel[int];  // bits 11:0 of the read-back block, the row and bin of a HIST_DATA read
   int read_expected[int];  // -1 where the value is not predicted
   longint read_cmd_cycle[int];  // cycle of the read's last symbol
   longint read_taken_cycle[int];  // cycle its read-back block was taken
   int next_read_id;
   int dropped_reads;
+  int dropped_addrs[$];  // address of every read known to be dropped, in order
   int allowed_read_drops;
   int predicted_cmd_errors;
 
@@ -90,6 +92,9 @@ class sby_tb_scoreboard;
     shadow[ADDR_POWER] = 1;
     shadow[ADDR_LINK_TEST] = 0;
     shadow[ADDR_LINK_WORD] = 0;
+    shadow[int'(sby_pkg::REG_HIST_CTRL)] = 0;
+    shadow[int'(sby_pkg::REG_HIST_FIRST)] = 0;
+    shadow[int'(sby_pkg::REG_HIST_ADDR)] = 0;
     value_from.delete();
     value_held.delete();
     foreach (shadow[addr]) begin
@@ -117,8 +122,8 @@ class sby_tb_scoreboard;
   endfunction
 
   // Numeric registers compare the whole written word with their range, and
-  // only FORMAT, POWER and LINK_TEST ignore the bits above their fields.
-  // INJECT reads as 0.
+  // only FORMAT, POWER, LINK_TEST and HIST_CTRL ignore the bits above their
+  // fields. INJECT and CLEAR read as 0.
   static function int clamp(int addr, int data);
     int word = data & 'hFFFF;
     case (addr)
@@ -132,6 +137,12 @@ class sby_tb_scoreboard;
       ADDR_POWER: return word & 1;
       ADDR_LINK_TEST: return word & 'h7;
       ADDR_LINK_WORD: return word;
+      int'(sby_pkg::REG_HIST_CTRL): return word & (1 << sby_pkg::HIST_CTRL_ENABLE_BIT);
+      int'(sby_pkg::REG_HIST_FIRST):
+      return (word > sby_pkg::HIST_FIRST_MAX) ? sby_pkg::HIST_FIRST_MAX : word;
+      int'(sby_pkg::REG_HIST_ADDR):
+      return (word > sby_pkg::HIST_ROWS * sby_pkg::HIST_BINS - 1) ?
+          sby_pkg::HIST_ROWS * sby_pkg::HIST_BINS - 1 : word;
       default: return 0;
     endcase
   endfunction
@@ -147,8 +158,12 @@ class sby_tb_scoreboard;
   endfunction
 
   // Configuration registers, unmapped addresses and the ID code; counters
-  // and status are checked by the tests that drive them
+  // and status are checked by the tests that drive them. HIST_ADDR steps
+  // with every HIST_DATA read that gets a block, which is known only later.
   function int expected_read(int addr);
+    if (addr inside {int'(sby_pkg::REG_HIST_ADDR), int'(sby_pkg::REG_HIST_DATA),
+                     int'(sby_pkg::REG_HIST_STATUS), int'(sby_pkg::REG_HIST_REGIONS)})
+      return -1;
     if (shadow.exists(addr)) return shadow[addr];
     if (addr == ADDR_CHIP_ID_CODE) return 'h5B01;
     if (addr >= ADDR_TRIG_ACCEPTED && addr <= ADDR_CHIP_STATUS) return -1;
@@ -166,9 +181,10 @@ class sby_tb_scoreboard;
   endfunction
 
   // Reads dropped by a full read-back queue leave gaps in the order
-  function void on_readback(int addr, int data, longint now = -1);
+  function void on_readback(int addr, int data, longint now = -1, int sel = 0);
     read_cmd_t entry;
     while (pending_reads.size() > 0 && pending_reads[0].addr != addr) begin
+      dropped_addrs.push_back(pending_reads[0].addr);
       void'(pending_reads.pop_front());
       dropped_reads++;
     end
@@ -183,6 +199,7 @@ class sby_tb_scoreboard;
               read_expected[entry.id]
               ));
     read_value[entry.id] = data;
+    read_sel[entry.id] = sel;
     read_taken_cycle[entry.id] = now;
   endfunction
 
