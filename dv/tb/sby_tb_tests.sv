@@ -305,7 +305,8 @@ module sby_tb_tests (
     int data;
     int burst[] = '{'h00, 'h01, 'h02, 'h03, 'h04, 'h05, 'h06, 'h07, 'h1F, 'h1A};
 
-    // Reset values
+    // Reset values, HIST_STATUS first while the walk after reset runs
+    reg_expect(int'(sby_pkg::REG_HIST_STATUS), 1, "HIST_STATUS during the walk after reset");
     reset_values = '{
         'h00: 'h0002,
         'h01: 0,
@@ -317,6 +318,10 @@ module sby_tb_tests (
         'h07: 1,
         'h08: 0,
         'h09: 0,
+        'h0B: 0,
+        'h0C: 0,
+        'h0D: 0,
+        'h0E: 0,
         'h10: 0,
         'h11: 0,
         'h12: 0,
@@ -328,10 +333,12 @@ module sby_tb_tests (
         'h18: 0,
         'h19: 0,
         'h1A: 1,
+        'h1D: 0,
         'h1F: 'h5B01
     };
     foreach (reset_values[a]) reg_expect(a, reset_values[a], "after reset");
     foreach (unmapped[i]) reg_expect(unmapped[i], 0, "unmapped");
+    reg_expect(int'(sby_pkg::REG_HIST_ADDR), 1, "HIST_ADDR after one HIST_DATA read");
 
     // Configuration fields and clamping
     write_expect(ADDR_FORMAT, 'h1F, 'h1F);
@@ -364,12 +371,27 @@ module sby_tb_tests (
     write_expect(ADDR_POWER, 1, 1);
     write_expect('h09, 'hBEEF, 'hBEEF);
     write_expect('h09, 0, 0);
+    write_expect(int'(sby_pkg::REG_HIST_FIRST), 8961, 8960);
+    write_expect(int'(sby_pkg::REG_HIST_FIRST), 'hFFFF, 8960);
+    write_expect(int'(sby_pkg::REG_HIST_FIRST), 8960, 8960);
+    write_expect(int'(sby_pkg::REG_HIST_FIRST), 0, 0);
+    write_expect(int'(sby_pkg::REG_HIST_ADDR), 4096, 4095);
+    write_expect(int'(sby_pkg::REG_HIST_ADDR), 'hFFFF, 4095);
+    write_expect(int'(sby_pkg::REG_HIST_ADDR), 0, 0);
+    write_expect(int'(sby_pkg::REG_HIST_CTRL), 'h0003, 1);
+    write_expect(int'(sby_pkg::REG_HIST_CTRL), 'h0002, 0);
+    write_expect(int'(sby_pkg::REG_HIST_CTRL), 'hFFFC, 0);
 
     // Read-only and unmapped writes are ignored
     write_expect(ADDR_CHIP_ID_CODE, 'h1234, 'h5B01);
     write_expect(ADDR_IN_FLIGHT, 'h0005, 0);
     write_expect(ADDR_CHIP_STATUS, 'h0000, 1);
     write_expect('h0A, 'hFFFF, 0);
+    write_expect(int'(sby_pkg::REG_HIST_DATA), 'h0FFF, 0);
+    reg_expect(int'(sby_pkg::REG_HIST_ADDR), 1, "HIST_ADDR after a write and a read of HIST_DATA");
+    wait_cycles(300);
+    write_expect(int'(sby_pkg::REG_HIST_STATUS), 'hFFFF, 0);
+    write_expect(int'(sby_pkg::REG_HIST_REGIONS), 'h0055, 0);
 
     // Trigger counter
     sb.gen.occupancy = 1e-4;
@@ -2334,6 +2356,7 @@ module sby_tb_tests (
   `include "sby_tb_tests_probe.svh"
   `include "sby_tb_tests_link_patterns.svh"
   `include "sby_tb_tests_link.svh"
+  `include "sby_tb_tests_hist_meet.svh"
 
   // MAIN
   initial begin
@@ -2397,6 +2420,7 @@ module sby_tb_tests (
         if (!found) run_probe_test(test_name, found);
         if (!found) run_link_pattern_test(test_name, found);
         if (!found) run_link_test(test_name, found);
+        if (!found) run_hist_meet_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase
