@@ -66,6 +66,9 @@ module sby_tb_cover
     CLAMP_WATERMARK_HIGH,
     CLAMP_SERVICE_LOW,
     CLAMP_POWER_EXTRA_BITS,
+    CLAMP_HIST_CTRL_EXTRA_BITS,
+    CLAMP_HIST_FIRST_HIGH,
+    CLAMP_HIST_ADDR_HIGH,
     CLAMP_NONE
   } clamp_e;
 
@@ -158,6 +161,10 @@ module sby_tb_cover
       bins power = {ADDR_POWER};
       bins link_test = {ADDR_LINK_TEST};
       bins link_word = {ADDR_LINK_WORD};
+      bins hist_ctrl = {sby_pkg::REG_HIST_CTRL};
+      bins hist_first = {sby_pkg::REG_HIST_FIRST};
+      bins hist_addr = {sby_pkg::REG_HIST_ADDR};
+      bins hist_data = {sby_pkg::REG_HIST_DATA};
       bins trig_accepted = {ADDR_TRIG_ACCEPTED};
       bins trig_refused = {ADDR_TRIG_REFUSED};
       bins eoc_overflow = {ADDR_EOC_OVERFLOW};
@@ -169,8 +176,10 @@ module sby_tb_cover
       bins readback_dropped = {ADDR_READBACK_DROPPED};
       bins in_flight = {ADDR_IN_FLIGHT};
       bins chip_status = {ADDR_CHIP_STATUS};
+      bins hist_status = {sby_pkg::REG_HIST_STATUS};
+      bins hist_regions = {sby_pkg::REG_HIST_REGIONS};
       bins chip_id_code = {ADDR_CHIP_ID_CODE};
-      bins unmapped = {['h0A : 'h0F], ['h1B : 'h1E], ['h20 : 'hFF]};
+      bins unmapped = {'h0A, 'h0F, 'h1B, 'h1E, ['h20 : 'hFF]};
     }
     written: coverpoint address iff (write) {
       bins format = {ADDR_FORMAT};
@@ -183,6 +192,9 @@ module sby_tb_cover
       bins power = {ADDR_POWER};
       bins link_test = {ADDR_LINK_TEST};
       bins link_word = {ADDR_LINK_WORD};
+      bins hist_ctrl = {sby_pkg::REG_HIST_CTRL};
+      bins hist_first = {sby_pkg::REG_HIST_FIRST};
+      bins hist_addr = {sby_pkg::REG_HIST_ADDR};
       bins trig_accepted = {ADDR_TRIG_ACCEPTED};
       bins trig_refused = {ADDR_TRIG_REFUSED};
       bins eoc_overflow = {ADDR_EOC_OVERFLOW};
@@ -192,8 +204,10 @@ module sby_tb_cover
       bins cmd_errors = {ADDR_CMD_ERRORS};
       bins seu_corrected = {ADDR_SEU_CORRECTED};
       bins readback_dropped = {ADDR_READBACK_DROPPED};
+      bins hist_regions = {sby_pkg::REG_HIST_REGIONS};
       bins read_only = {ADDR_IN_FLIGHT, ADDR_CHIP_STATUS, ADDR_CHIP_ID_CODE};
-      bins unmapped = {['h0A : 'h0F], ['h1B : 'h1E], ['h20 : 'hFF]};
+      bins hist_read_only = {sby_pkg::REG_HIST_DATA, sby_pkg::REG_HIST_STATUS};
+      bins unmapped = {'h0A, 'h0F, 'h1B, 'h1E, ['h20 : 'hFF]};
     }
   endgroup
 
@@ -208,6 +222,9 @@ module sby_tb_cover
       bins eoc_watermark_high = {CLAMP_WATERMARK_HIGH};
       bins service_period_low = {CLAMP_SERVICE_LOW};
       bins power_extra_bits = {CLAMP_POWER_EXTRA_BITS};
+      bins hist_ctrl_extra_bits = {CLAMP_HIST_CTRL_EXTRA_BITS};
+      bins hist_first_high = {CLAMP_HIST_FIRST_HIGH};
+      bins hist_addr_high = {CLAMP_HIST_ADDR_HIGH};
     }
   endgroup
 
@@ -223,6 +240,7 @@ module sby_tb_cover
       bins cmd_errors = {ADDR_CMD_ERRORS};
       bins seu_corrected = {ADDR_SEU_CORRECTED};
       bins readback_dropped = {ADDR_READBACK_DROPPED};
+      bins hist_regions = {sby_pkg::REG_HIST_REGIONS};
     }
     saturated: coverpoint value iff (address inside {[ADDR_TRIG_ACCEPTED : ADDR_READBACK_DROPPED]}) {
       bins any_counter = {COUNTER_SATURATED};
@@ -507,6 +525,203 @@ module sby_tb_cover
     stream_start = '{0};
   end
 
+  // TOT HISTOGRAM
+  // ENABLE and the window are those held from two cycles after a write. A
+  // scan is ENABLE held with triggers outstanding, which is how the ports
+  // show regions that may be taken. A walk runs for 256 cycles from the
+  // cycle after a clear strobe, or from the first cycle after reset, and a
+  // clear inside it adds nothing.
+  localparam int HIST_COUNTERS = sby_pkg::HIST_ROWS * sby_pkg::HIST_BINS;
+  localparam longint HIST_WALK = sby_pkg::HIST_ROWS;
+
+  typedef enum int {
+    HIST_READ_ROW_COUNTING,
+    HIST_READ_DROPPED,
+    HIST_READ_IN_WALK,
+    HIST_ADDR_AFTER_READ,
+    HIST_READ_AFTER_ADDR,
+    HIST_FIRST_IN_SCAN,
+    HIST_ENABLE_FALL_IN_SCAN,
+    HIST_CLEAR_IN_SCAN,
+    HIST_CLEAR_IN_WALK,
+    HIST_REGIONS_WRITE_IN_SCAN,
+    HIST_LINK_TEST_IN_SCAN,
+    HIST_LANES_IN_SCAN,
+    HIST_CHIP_CLEAR_IN_SCAN,
+    HIST_RESET_IN_WALK,
+    HIST_RESET_IN_SCAN
+  } hist_case_e;
+
+  typedef enum int {
+    HIST_ENABLE_RISE,
+    HIST_ENABLE_FALL,
+    HIST_CLEAR_ENABLE_CLEAR,
+    HIST_CLEAR_WITH_ENABLE,
+    HIST_CLEAR_IDLE
+  } hist_control_e;
+
+  typedef enum int {
+    HIST_COMMAND_OTHER,
+    HIST_COMMAND_DATA_READ,
+    HIST_COMMAND_ADDR_WRITE
+  } hist_command_e;
+
+  covergroup hist_cases_cg with function sample (hist_case_e kind);
+    kind: coverpoint kind {
+      bins read_row_counting = {HIST_READ_ROW_COUNTING};
+      bins read_dropped = {HIST_READ_DROPPED};
+      bins read_in_walk = {HIST_READ_IN_WALK};
+      bins addr_write_after_read = {HIST_ADDR_AFTER_READ};
+      bins read_after_addr_write = {HIST_READ_AFTER_ADDR};
+      bins first_write_in_scan = {HIST_FIRST_IN_SCAN};
+      bins enable_fall_in_scan = {HIST_ENABLE_FALL_IN_SCAN};
+      bins clear_in_scan = {HIST_CLEAR_IN_SCAN};
+      bins clear_in_walk = {HIST_CLEAR_IN_WALK};
+      bins regions_write_in_scan = {HIST_REGIONS_WRITE_IN_SCAN};
+      bins link_test_in_scan = {HIST_LINK_TEST_IN_SCAN};
+      bins lanes_write_in_scan = {HIST_LANES_IN_SCAN};
+      bins chip_clear_in_scan = {HIST_CHIP_CLEAR_IN_SCAN};
+      bins reset_in_walk = {HIST_RESET_IN_WALK};
+      bins reset_in_scan = {HIST_RESET_IN_SCAN};
+    }
+  endgroup
+
+  covergroup hist_control_cg with function sample (hist_control_e kind);
+    kind: coverpoint kind {
+      bins enable_rise = {HIST_ENABLE_RISE};
+      bins enable_fall = {HIST_ENABLE_FALL};
+      bins clear_enable_clear = {HIST_CLEAR_ENABLE_CLEAR};
+      bins clear_with_enable = {HIST_CLEAR_WITH_ENABLE};
+      bins clear_idle = {HIST_CLEAR_IDLE};
+    }
+  endgroup
+
+  // Read-back blocks of HIST_DATA and HIST_STATUS
+  covergroup hist_readbacks_cg with function sample (
+      int address, int value, bit wrapped, bit busy, bit saturated
+  );
+    count: coverpoint value iff (address == int'(sby_pkg::REG_HIST_DATA)) {
+      bins zero = {0};
+      bins some = {[1 : sby_pkg::HIST_CNT_MAX - 1]};
+      bins saturated = {sby_pkg::HIST_CNT_MAX};
+    }
+    wrap: coverpoint wrapped iff (address == int'(sby_pkg::REG_HIST_DATA)) {bins wrapped = {1};}
+    busy: coverpoint busy iff (address == int'(sby_pkg::REG_HIST_STATUS)) {bins busy = {1};}
+    saturated: coverpoint saturated iff (address == int'(sby_pkg::REG_HIST_STATUS)) {
+      bins saturated = {1};
+    }
+  endgroup
+
+  hist_cases_cg hist_cases = new();
+  hist_control_cg hist_control = new();
+  hist_readbacks_cg hist_readbacks = new();
+  bit hist_enable = 1'b0;
+  bit hist_enable_next = 1'b0;
+  longint hist_enable_from = -1;
+  longint hist_walk_from = 0;
+  longint hist_walk_to = -1;
+  longint hist_clear_due[$];  // clear strobes still to come
+  hist_command_e hist_previous = HIST_COMMAND_OTHER;
+  int hist_last_sel = -1;
+  int hist_drops_seen = 0;
+
+  function automatic bit hist_scanning();
+    return hist_enable && outstanding() > 0;
+  endfunction
+
+  function automatic bit hist_in_walk(longint at);
+    return at >= hist_walk_from && at <= hist_walk_to;
+  endfunction
+
+  function automatic void hist_read(int address);
+    if (address == int'(sby_pkg::REG_HIST_DATA)) begin
+      if (hist_in_walk(now + 1)) hist_cases.sample(HIST_READ_IN_WALK);
+      if (hist_scanning()) hist_cases.sample(HIST_READ_ROW_COUNTING);
+      if (hist_previous == HIST_COMMAND_ADDR_WRITE) hist_cases.sample(HIST_READ_AFTER_ADDR);
+      hist_previous = HIST_COMMAND_DATA_READ;
+    end else begin
+      hist_previous = HIST_COMMAND_OTHER;
+    end
+  endfunction
+
+  function automatic void hist_write(int address, int data);
+    hist_command_e previous = hist_previous;
+    hist_previous = HIST_COMMAND_OTHER;
+    case (address)
+      int'(sby_pkg::REG_HIST_CTRL): begin
+        hist_enable_next = data[sby_pkg::HIST_CTRL_ENABLE_BIT];
+        hist_enable_from = now + 2;
+        if (data[sby_pkg::HIST_CTRL_CLEAR_BIT]) hist_clear_due.push_back(now + 2);
+      end
+      int'(sby_pkg::REG_HIST_FIRST): if (hist_scanning()) hist_cases.sample(HIST_FIRST_IN_SCAN);
+      int'(sby_pkg::REG_HIST_ADDR): begin
+        if (previous == HIST_COMMAND_DATA_READ) hist_cases.sample(HIST_ADDR_AFTER_READ);
+        hist_previous = HIST_COMMAND_ADDR_WRITE;
+      end
+      int'(sby_pkg::REG_HIST_REGIONS):
+      if (hist_scanning()) hist_cases.sample(HIST_REGIONS_WRITE_IN_SCAN);
+      int'(sby_pkg::REG_LINK_TEST):
+      if (hist_scanning() && (data & 'h7) != 0) hist_cases.sample(HIST_LINK_TEST_IN_SCAN);
+      int'(sby_pkg::REG_LANES): if (hist_scanning()) hist_cases.sample(HIST_LANES_IN_SCAN);
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void hist_readback(logic [sby_pkg::BLOCK_W-1:0] block);
+    int address = int'(block[55:48]);
+    int sel = int'(block[11:0]);
+    bit wrapped = 1'b0;
+    if (address == int'(sby_pkg::REG_HIST_DATA)) begin
+      wrapped = (sel == 0 && hist_last_sel == HIST_COUNTERS - 1);
+      hist_last_sel = sel;
+    end
+    hist_readbacks.sample(address, int'(block[47:32]), wrapped,
+                          block[32+sby_pkg::HIST_STATUS_BUSY_BIT],
+                          block[32+sby_pkg::HIST_STATUS_SATURATED_BIT]);
+  endfunction
+
+  function automatic void monitor_hist();
+    if (!i_rst_n) begin
+      if (previous_rst_n) begin
+        if (hist_in_walk(now)) hist_cases.sample(HIST_RESET_IN_WALK);
+        if (hist_scanning()) hist_cases.sample(HIST_RESET_IN_SCAN);
+      end
+      hist_enable = 1'b0;
+      hist_enable_from = -1;
+      hist_clear_due.delete();
+      hist_walk_from = now + 1;
+      hist_walk_to   = now + HIST_WALK;
+      hist_previous  = HIST_COMMAND_OTHER;
+      hist_last_sel  = -1;
+      return;
+    end
+    if (hist_clear_due.size() > 0 && hist_clear_due[0] == now) begin
+      void'(hist_clear_due.pop_front());
+      if (hist_in_walk(now)) begin
+        hist_cases.sample(HIST_CLEAR_IN_WALK);
+      end else begin
+        if (hist_enable_from == now ? hist_enable_next : hist_enable) begin
+          hist_control.sample(HIST_CLEAR_WITH_ENABLE);
+          if (outstanding() > 0) hist_cases.sample(HIST_CLEAR_IN_SCAN);
+        end else begin
+          hist_control.sample(HIST_CLEAR_ENABLE_CLEAR);
+        end
+        if (outstanding() == 0 && (now - last_busy) >= BUSY_WINDOW)
+          hist_control.sample(HIST_CLEAR_IDLE);
+        hist_walk_from = now + 1;
+        hist_walk_to   = now + HIST_WALK;
+      end
+    end
+    if (now == hist_enable_from) begin
+      if (hist_enable_next && !hist_enable) hist_control.sample(HIST_ENABLE_RISE);
+      if (!hist_enable_next && hist_enable) begin
+        hist_control.sample(HIST_ENABLE_FALL);
+        if (outstanding() > 0) hist_cases.sample(HIST_ENABLE_FALL_IN_SCAN);
+      end
+      hist_enable = hist_enable_next;
+    end
+  endfunction
+
   // HELPERS
   function automatic symbol_e header_of(logic [7:0] symbol, output bit valid);
     valid = 1'b1;
@@ -535,6 +750,9 @@ module sby_tb_cover
       ADDR_EOC_WATERMARK: if (data > EOC_BUFFER_SLOTS) return CLAMP_WATERMARK_HIGH;
       ADDR_SERVICE_PERIOD: if (data == 0) return CLAMP_SERVICE_LOW;
       ADDR_POWER: if (data > 1) return CLAMP_POWER_EXTRA_BITS;
+      sby_pkg::REG_HIST_CTRL: if (data > 3) return CLAMP_HIST_CTRL_EXTRA_BITS;
+      sby_pkg::REG_HIST_FIRST: if (data > sby_pkg::HIST_FIRST_MAX) return CLAMP_HIST_FIRST_HIGH;
+      sby_pkg::REG_HIST_ADDR: if (data >= HIST_COUNTERS) return CLAMP_HIST_ADDR_HIGH;
       default: ;
     endcase
     return CLAMP_NONE;
@@ -554,12 +772,16 @@ module sby_tb_cover
         fastest_of[now+2] = (now - last_trigger_end == FASTEST_TRIGGER_SPACING);
         last_trigger_end  = now;
       end
-      SYMBOL_READ: register_access.sample(1'b0, value & 'hFF);
+      SYMBOL_READ: begin
+        register_access.sample(1'b0, value & 'hFF);
+        hist_read(value & 'hFF);
+      end
       SYMBOL_WRITE: begin
         address = (value >> 16) & 'hFF;
         data = value & 'hFFFF;
         register_access.sample(1'b1, address);
         link_write(address, data);
+        hist_write(address, data);
         if (clamp_of(address, data) != CLAMP_NONE) register_clamps.sample(clamp_of(address, data));
       end
       default: ;
@@ -624,6 +846,8 @@ module sby_tb_cover
   function automatic void monitor_clear();
     bit busy = (now - last_busy) < BUSY_WINDOW;
     clears.sample(outstanding() > 0, busy);
+    if (hist_scanning()) hist_cases.sample(HIST_CHIP_CLEAR_IN_SCAN);
+    hist_previous = HIST_COMMAND_OTHER;
   endfunction
 
   // COLUMN BUS
@@ -754,6 +978,7 @@ module sby_tb_cover
       lane_blocks.sample(l, kind);
       if (kind == BLOCK_READBACK)
         counters.sample(int'(i_lane_data[l][55:48]), int'(i_lane_data[l][47:32]));
+      if (kind == BLOCK_READBACK) hist_readback(i_lane_data[l]);
       if (kind == BLOCK_READBACK && i_lane_data[l][55:48] == 8'(ADDR_IN_FLIGHT))
         in_flight.sample(int'(i_lane_data[l][47:32]));
       if (kind == BLOCK_MARKER && l == 0 && i_lane_data[l][6:0] != lane_format) begin
@@ -860,6 +1085,10 @@ module sby_tb_cover
     for (; link_injects_seen < link.inject_kind.size(); link_injects_seen++)
     link_injects.sample(link.inject_kind[link_injects_seen]);
 
+    if (sb.dropped_addrs.size() < hist_drops_seen) hist_drops_seen = 0;
+    for (; hist_drops_seen < sb.dropped_addrs.size(); hist_drops_seen++)
+    if (sb.dropped_addrs[hist_drops_seen] == int'(sby_pkg::REG_HIST_DATA))
+      hist_cases.sample(HIST_READ_DROPPED);
     if (sb.dropped_reads < drops_seen) drops_seen = 0;
     if (sb.dropped_reads > drops_seen) readback.sample(2);
     drops_seen = sb.dropped_reads;
@@ -897,6 +1126,7 @@ module sby_tb_cover
   endgroup
 
   link_cases_cg link_cases = new();
+
   int link_code = 0;
   int link_code_next = 0;
   longint link_code_from = -1;  // cycle from which LINK_TEST holds link_code_next
@@ -950,6 +1180,7 @@ module sby_tb_cover
   endfunction
 
   always @(posedge i_clk) begin
+    monitor_hist();
     monitor_columns();
     monitor_link();
     monitor_lanes();
