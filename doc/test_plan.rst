@@ -137,6 +137,17 @@ Features and tests
        ``top_link_readback_full``, ``top_link_stop_before_start``,
        ``top_link_start_meets_markers``
      - ``link_cases_cg``
+   * - ToT histogram registers, counts read back, clear and walk, and the
+       meetings of its requests
+     - ``top_hist_regs``, ``top_hist_gating_wake``,
+       ``top_hist_regions_clear_in_flight``, ``top_hist_first_mid_scan``,
+       ``top_hist_chip_clear``, ``top_hist_link_test``,
+       ``top_hist_lane_change``, ``top_hist_reset_mid_walk``,
+       ``top_hist_reset_mid_scan``, ``top_hist_disabled_no_hold``,
+       ``top_hist_read_during_walk``, ``top_hist_read_pipeline_exact``,
+       ``top_regs``
+     - ``hist_cases_cg``, ``hist_control_cg``, ``hist_readbacks_cg``,
+       ``register_access_cg``, ``register_clamps_cg``
    * - Clear
      - ``top_clear_mid``, ``top_clear_meets``, ``top_clear_table_full``,
        ``top_clear_busy_units``, ``top_clear_event_end``
@@ -651,6 +662,186 @@ chip, T for a stop, C for a change and A for an injection.
        then its test-start block and the test, lanes 1 to 3 power down, and
        the ninth stream leaves after the test
 
+ToT histogram registers and meetings
+------------------------------------
+
+These tests check the histogram's registers and every row of the
+specification's table of meeting requests that names the histogram. The
+expected counts come from a model of the specification in the test: a
+region is counted when the builder hands it on in a cycle in which ENABLE is
+held and its number lies in the window held in that cycle, and a clear
+strobe in cycle c erases every region handed on up to and including c. The
+cycle of a write is taken from the command port, so a write whose last
+symbol is in cycle t holds from t + 2, which is also the clear strobe c.
+
+The cycle in which the builder hands a region on is not seen at the ports.
+Like ``top_clear_event_end``, these tests read the builder's output
+handshake in ``sby_top``, and each test checks that the regions handed on
+are exactly the decoded regions, in stream order. They are not run on the
+netlist. Where ENABLE is set for a whole scan, the tests also compare the
+histogram with that of the decoded streams and with the shared C model,
+which needs no internal signal. Each test reads the whole histogram (4,096
+reads, one every four cycles) once ``HIST_STATUS.BUSY`` is low, and checks
+``HIST_REGIONS`` and ``SATURATED`` with the counts. The same model checks
+that, with ENABLE held, no beat is handed on in the 256 cycles after a clear
+strobe or in the 256 cycles after a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - test
+     - stimulus
+     - expected
+   * - ``top_hist_regs``
+     - reads during the walk after reset, writes above the ranges and with
+       bits outside the fields, writes to ``HIST_DATA`` and ``HIST_STATUS``,
+       ``HIST_DATA`` reads across 4095, a ``HIST_ADDR`` write between two
+       ``HIST_DATA`` reads back to back, a ``HIST_DATA`` read and another
+       read one cycle apart in each of the four serializer phases, twelve
+       reads three cycles apart on four lanes, two ``HIST_DATA`` reads
+       against a full read-back queue, and 257 events of one region with 16
+       hits of ToT 7
+     - reset values with ``BUSY`` during the walk; 8960 and 4095 stored
+       for larger words; CLEAR reads 0; read-only writes change nothing;
+       every ``HIST_DATA`` block carries the row and bin it read, and
+       ``HIST_ADDR`` steps once per block, 4095 to 0; the write overwrites
+       the step and the next read starts from it; a ``HIST_DATA`` block is
+       presented where another read's block is for a last symbol one cycle
+       later; blocks in command order; the dropped reads do not step and
+       ``READBACK_DROPPED`` counts two; the counter reads 4080 with
+       ``SATURATED`` clear after 255 events, 4095 with it set after 256, and
+       ``SATURATED`` survives writes of ``HIST_STATUS`` and ``HIST_REGIONS``
+       until the walk of a clear
+   * - ``top_hist_gating_wake``
+     - gating on; a ``CLEAR`` write with the branch off in the cycle before
+       the strobe; an ENABLE write placed so that an event's first beat
+       comes 2 cycles before to 2 cycles after the cycle in which ENABLE is
+       first held, from the latency measured on the idle chip; ``CLEAR``
+       and ENABLE written back to back with an event waiting
+     - ``BUSY`` after the clear and all counts zero; every region handed on
+       with ENABLE held counted, one trial with the first beat in exactly
+       that cycle and the branch off before it; the waiting event handed on
+       in exactly c + 257 and all of it counted
+   * - ``top_hist_regions_clear_in_flight``
+     - a dense scan in ccol 10 at four lanes that holds the builder; a
+       ``HIST_REGIONS`` write and a ``CLEAR`` as the next command, a second
+       ``CLEAR`` 100 cycles later, ENABLE cleared while triggers continue,
+       then the same with ``CLEAR`` first
+     - a hand-on in the 8 cycles before each strobe; the histogram,
+       ``HIST_REGIONS`` and ``SATURATED`` as the model gives them, so the
+       regions in flight are counted and erased; the first hand-on after
+       the walk before the second ``CLEAR`` plus 256 cycles
+   * - ``top_hist_first_mid_scan``
+     - scans on an idle chip before and after a ``HIST_FIRST`` write, then a
+       write that lands between hand-ons of a dense scan, the old and new
+       windows overlapping and regions outside both
+     - every histogram as the model gives it; at the ports, the counts the
+       scan adds are those of a prefix of its decoded regions in the old
+       window and the rest in the new one, and the model's split lies in
+       the range of splits that fit
+   * - ``top_hist_chip_clear``
+     - three chip clears, each while the builder hands on, followed at once
+       by reads of a counter with a count, ``HIST_STATUS``, ``HIST_FIRST``
+       and ``HIST_CTRL``
+     - the counter keeps its count, the registers their values and
+       ``SATURATED`` stays clear; at least one region of a cleared event
+       handed on after the clear; the histogram equals that of the decoded
+       streams and the model's
+   * - ``top_hist_link_test``, ``top_hist_lane_change``
+     - a PRBS7 test of 600 cycles and a PRBS15 test during a dense scan;
+       LANES changed three times during one, once with the serializers held
+     - nothing lost or counted twice: the histogram equals that of the
+       decoded streams and the model's
+   * - ``top_hist_reset_mid_walk``, ``top_hist_reset_mid_scan``
+     - a reset of three cycles during the walk of a clear, and of one cycle
+       while the builder hands on, after counts in all 256 rows; sync in the
+       first cycle after the reset and reads one idle symbol apart, then
+       ``HIST_DATA`` reads of five rows that held counts
+     - ``BUSY`` set, the registers at reset values and ``HIST_ADDR`` at 1
+       after the first read, which samples in the fourth cycle; every row
+       reads 0 inside the walk; ``BUSY`` read 8 cycles before the end of
+       the walk and clear 8 cycles after it; a scan with ENABLE at its reset
+       value counts nothing, and the next scan matches the model
+   * - ``top_hist_disabled_no_hold``
+     - one dense stimulus at four lanes run three times from a reset on the
+       same serializer phase: with ``HIST_FIRST`` 0 and ``HIST_CTRL`` 0,
+       with the window over the dense ccol and ``CLEAR`` written during the
+       traffic, and with ENABLE set
+     - the first two runs take every data block in the same cycle with
+       ``HIST_REGIONS`` 0, and the third run is slower, so a hold would have
+       been seen
+   * - ``top_hist_read_during_walk``
+     - counts in all 256 rows, then a ``CLEAR`` followed by ``HIST_DATA``
+       reads of rows 255, 254, 128 and 0 and 30 more reads, all sampling
+       inside the walk
+     - every read returns 0 with the row and bin it read, ``HIST_ADDR``
+       steps for each, across 4095 to 0, and the histogram is zero after the
+       walk
+   * - ``top_hist_read_pipeline_exact``
+     - region R with ToT 0 to 15 on its 16 pixels, so that each R counted
+       adds 1 to every bin of its row; a sweep of one read sampling 13 to
+       110 cycles after a trigger of 10 other regions in the window and
+       three triggers of R, per cycle once for ``HIST_REGIONS`` and once for
+       ``HIST_DATA``; then 240 triggers of R with ``HIST_REGIONS`` and
+       ``HIST_DATA`` read in turn between them
+     - the hand-ons of every trial in the same cycles; for every sampling
+       cycle r, ``HIST_DATA`` holds exactly the R among the first n counted,
+       with n the ``HIST_REGIONS`` read sampling in r + 1; in the workload
+       each ``HIST_DATA`` value is the R count of a number of regions
+       between the ``HIST_REGIONS`` reads around it, and never falls
+
+The sweep of ``top_hist_read_pipeline_exact`` pins the inclusion rule to the
+cycle: a read that missed a region counted in its sampling cycle, or took
+one counted a cycle later, reads one less or one more than the
+``HIST_REGIONS`` read of the next trial allows. It relies on the idle chip
+repeating its timing, which the test checks from the hand-ons. It cannot
+see the cycle in which a region is counted, only that cycle as
+``HIST_REGIONS`` shows it. The workload only brackets each read between
+two ``HIST_REGIONS`` reads three and six cycles away, so there it shows that
+a read never holds part of a region, never loses or repeats one, and lags
+the count by at most those cycles.
+
+The split that ``top_hist_first_mid_scan`` finds at the ports is a range,
+because regions outside both windows, or with the same counts in both, can
+move across it without a change. ``top_hist_disabled_no_hold`` compares
+data blocks only. The read-back blocks of its ``HIST_DATA`` reads are the
+same in all runs but the third.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - point
+     - bins
+     - sampled
+   * - ``hist_cases_cg.kind``
+     - a ``HIST_DATA`` read during a scan, dropped with the queue full, and
+       sampling inside a walk; a ``HIST_ADDR`` write as the next command
+       after a ``HIST_DATA`` read, and the reverse; a ``HIST_FIRST`` write,
+       ENABLE cleared, a ``CLEAR``, a ``HIST_REGIONS`` write, a link test
+       start, a LANES write and a chip clear, each during a scan; a
+       ``CLEAR`` inside a walk; a reset inside a walk and during a scan
+     - every command, clear strobe, dropped read and reset
+   * - ``hist_control_cg.kind``
+     - ENABLE rising and falling, a ``CLEAR`` with ENABLE clear and with
+       ENABLE set, a ``CLEAR`` on an idle chip
+     - every cycle in which a ``HIST_CTRL`` write is first held
+   * - ``hist_readbacks_cg``
+     - a ``HIST_DATA`` count of 0, 1 to 4094 and 4095, a ``HIST_DATA``
+       block of row 0 bin 0 after one of row 255 bin 15, ``HIST_STATUS``
+       with ``BUSY`` and with ``SATURATED``
+     - every read-back block taken
+
+For these points a scan is ENABLE held with triggers outstanding, which is
+how the ports show regions that may be taken. ENABLE is the value held from
+two cycles after a ``HIST_CTRL`` write. A walk is taken as the 256 cycles
+from the cycle after a clear strobe, or from the first cycle after reset,
+and a clear strobe inside it counts as a ``CLEAR`` inside a walk. The walk
+can start later when regions are still being counted, so a read just after
+the walk of such a clear can be sampled as inside it. A read is dropped when
+a later read-back block comes before its own, as the scoreboard finds.
+
 Command port and triggers
 -------------------------
 
@@ -699,19 +890,22 @@ Registers and read-back
      - bins
      - sampled
    * - ``register_access_cg.read``
-     - each of the 22 mapped addresses, unmapped
+     - each of the 28 mapped addresses, unmapped (0x0A, 0x0F, 0x1B, 0x1E
+       and 0x20 up)
      - every decoded read
    * - ``register_access_cg.written``
-     - each of the 10 configuration registers and 9 counters, read-only,
+     - each of the 13 configuration registers and 10 counters, read-only,
+       the histogram's read-only ``HIST_DATA`` and ``HIST_STATUS``,
        unmapped
      - every decoded write
    * - ``register_clamps_cg.kind``
-     - FORMAT and POWER with bits outside their fields, LANES 3,
+     - FORMAT, POWER and HIST_CTRL with bits outside their fields, LANES 3,
        EVENTS_PER_STREAM 0, above 16 and above its 5-bit field, COL_TIMEOUT
-       below 4, EOC_WATERMARK above 512, SERVICE_PERIOD 0
+       below 4, EOC_WATERMARK above 512, SERVICE_PERIOD 0, HIST_FIRST above
+       8960, HIST_ADDR above 4095
      - every write that stores a value other than the one written
    * - ``counters_cg.counted``
-     - each of the 9 counters read above zero
+     - each of the 10 counters read above zero
      - every read-back block
    * - ``counters_cg.saturated``
      - a counter read as 0xFFFF
