@@ -94,6 +94,7 @@ module fv_lane_distributor
     block.data = BLOCK_W'(in_seq_r);
     rb.addr    = '0;
     rb.data    = REG_DATA_W'(rb_in_seq_r);
+    rb.hist_sel = HIST_SEL_W'(rb_in_seq_r);
   end
 
   assign accept  = i_valid && ready;
