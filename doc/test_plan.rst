@@ -785,8 +785,9 @@ strobe or in the 256 cycles after a reset.
        three triggers of R, per cycle once for ``HIST_REGIONS`` and once for
        ``HIST_DATA``; then 240 triggers of R with ``HIST_REGIONS`` and
        ``HIST_DATA`` read in turn between them
-     - the hand-ons of every trial in the same cycles; for every sampling
-       cycle r, ``HIST_DATA`` holds exactly the R among the first n counted,
+     - the hand-ons of every trial in the same cycles up to r; for every
+       sampling cycle r, ``HIST_DATA`` holds exactly the R among the first n
+       counted,
        with n the ``HIST_REGIONS`` read sampling in r + 1; in the workload
        each ``HIST_DATA`` value is the R count of a number of regions
        between the ``HIST_REGIONS`` reads around it, and never falls
@@ -795,7 +796,9 @@ The sweep of ``top_hist_read_pipeline_exact`` pins the inclusion rule to the
 cycle: a read that missed a region counted in its sampling cycle, or took
 one counted a cycle later, reads one less or one more than the
 ``HIST_REGIONS`` read of the next trial allows. It relies on the idle chip
-repeating its timing, which the test checks from the hand-ons. It cannot
+repeating its timing, which the test checks from the hand-ons up to the
+sampling cycle, because a ``HIST_DATA`` read delays the counting after it. A
+trial whose hand-ons moved is run again, at most four times. It cannot
 see the cycle in which a region is counted, only that cycle as
 ``HIST_REGIONS`` shows it. The workload only brackets each read between
 two ``HIST_REGIONS`` reads three and six cycles away, so there it shows that
