@@ -2356,6 +2356,8 @@ module sby_tb_tests (
   `include "sby_tb_tests_probe.svh"
   `include "sby_tb_tests_link_patterns.svh"
   `include "sby_tb_tests_link.svh"
+  `include "sby_tb_hist.svh"
+  `include "sby_tb_tests_hist.svh"
   `include "sby_tb_tests_hist_meet.svh"
 
   // MAIN
@@ -2420,6 +2422,7 @@ module sby_tb_tests (
         if (!found) run_probe_test(test_name, found);
         if (!found) run_link_pattern_test(test_name, found);
         if (!found) run_link_test(test_name, found);
+        if (!found) run_hist_test(test_name, found);
         if (!found) run_hist_meet_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
