@@ -531,7 +531,6 @@ module sby_tb_cover
   // show regions that may be taken. A walk runs for 256 cycles from the
   // cycle after a clear strobe, or from the first cycle after reset, and a
   // clear inside it adds nothing.
-  localparam int HIST_COUNTERS = sby_pkg::HIST_ROWS * sby_pkg::HIST_BINS;
   localparam longint HIST_WALK = sby_pkg::HIST_ROWS;
 
   typedef enum int {

@@ -547,6 +547,7 @@
   task automatic histogram_scan_end(output histogram_counts_t counts, input string what);
     drain();
     hist_enable(0);
+    hist_model_on = 0;
     hist_wait_idle();
     histogram_check_exact(counts, what);
     hist_check_all(counts, what);
