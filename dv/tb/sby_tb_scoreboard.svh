@@ -29,11 +29,13 @@ class sby_tb_scoreboard;
   int value_held[int][$];
   read_cmd_t pending_reads[$];
   int read_value[int];
+  int read_sel[int];  // bits 11:0 of the read-back block, the row and bin of a HIST_DATA read
   int read_expected[int];  // -1 where the value is not predicted
   longint read_cmd_cycle[int];  // cycle of the read's last symbol
   longint read_taken_cycle[int];  // cycle its read-back block was taken
   int next_read_id;
   int dropped_reads;
+  int dropped_addrs[$];  // address of every read known to be dropped, in order
   int allowed_read_drops;
   int predicted_cmd_errors;
 
@@ -196,6 +198,7 @@ class sby_tb_scoreboard;
       hist_data_seen.push_back(data);
     end
     while (pending_reads.size() > 0 && pending_reads[0].addr != addr) begin
+      dropped_addrs.push_back(pending_reads[0].addr);
       void'(pending_reads.pop_front());
       dropped_reads++;
     end
@@ -210,6 +213,7 @@ class sby_tb_scoreboard;
               read_expected[entry.id]
               ));
     read_value[entry.id] = data;
+    read_sel[entry.id] = hist_sel;
     read_taken_cycle[entry.id] = now;
   endfunction
 
