@@ -148,6 +148,18 @@ Features and tests
        ``top_regs``
      - ``hist_cases_cg``, ``hist_control_cg``, ``hist_readbacks_cg``,
        ``register_access_cg``, ``register_clamps_cg``
+   * - ToT histogram counts against the model: random clusters with the
+       window at region 0, in the middle and at 8960, the calibration
+       workload at one and four lanes, ToT off, the hit limit, saturation,
+       window edges, and the whole histogram read back-to-back at one lane
+       and behind a data backlog with the dropped reads read again
+     - ``top_hist_random_first0``, ``top_hist_random_middle``,
+       ``top_hist_random_last``, ``top_hist_calibration_one_lane``,
+       ``top_hist_calibration_four_lanes``, ``top_hist_tot_off``,
+       ``top_hist_hit_limit``, ``top_hist_saturate``,
+       ``top_hist_window_edges``, ``top_hist_read_back_to_back``,
+       ``top_hist_read_backlog``, ``unit_tot_hist``
+     - ``hist_readbacks_cg``
    * - Clear
      - ``top_clear_mid``, ``top_clear_meets``, ``top_clear_table_full``,
        ``top_clear_busy_units``, ``top_clear_event_end``
@@ -1252,3 +1264,34 @@ written for it.
        EOC_WATERMARK and SERVICE_PERIOD
      - reads of 0x0003, 0 and 16, and the nearest legal value for the
        others (the whole word is compared with the range)
+
+ToT histogram counts and its unit test
+--------------------------------------
+
+The scan tests count every region that the C decoder reads out of the
+streams into the C model of the histogram while a scan runs, end the scan
+by clearing ENABLE and waiting for ``HIST_STATUS.BUSY`` low, read all 4,096
+counters and compare them, ``HIST_REGIONS`` and ``SATURATED`` with the
+model. In ToT-off mode the model takes the injected ToT of the pixels that
+the decoder reproduced. The read-back tests check that block k of a pass
+carries row and bin ``HIST_ADDR`` + k in bits 11:0, count the reads that
+got no block against ``READBACK_DROPPED``, and read the missing counters
+again at the drop-free rate of the specification. The calibration workload
+of the matrix model hits whole regions of a window with random ToT in every
+event, so the same rows come back in consecutive events.
+
+``unit_tot_hist`` drives ``sby_tot_hist`` alone, behind a model of the
+clock gate that loses an edge when the request is missing, against a
+reference written from the port table: the taken regions in the window
+are applied one per ``o_count`` in taking order, and a read in cycle r must
+return in r + 1 the counter with exactly the regions counted up to r, or 0
+during a walk. Its cases are the same row at distances one to six with gaps
+of 0 to 6 cycles, reads 0 to 8 cycles after a take and every 3 cycles
+through a stream, beats at full rate with and without regions in the
+window, a bin driven past 4095, clears with regions queued, in the pipeline,
+during a walk and in the cycle of a take, resets with regions in the
+pipeline and in both walks followed by a read and a beat in the first cycle
+after reset, window changes on every beat, and random traffic. Seeds 1 to 3
+each make about 320,000 checks. It measures 0.496 regions per cycle into a
+full window, against the specified one region every two cycles.
+
