@@ -120,8 +120,14 @@ testbenches.
 | Payload utilization, four lanes, 1e-3, one cluster size at a time, binary tree | 89.2 % (size 1, phi) and 90.1 % (size 1, eta); along eta 94.0 to 96.8 % for sizes 2 to 10; along phi 98.3 to 98.4 % (sizes 2 to 10) | reported | `make test` (`top_utilization_single_sizes`) |
 | Column readout pace, 1e-3 random clusters, 8 windows of 32 triggers every 3 cycles | 13.40 cycles per event and group, against 15.29 for 3 + regions + columns with hits; no event more than 1 cycle over its own figure | each event within its figure + 2 cycles | `make test` (`top_readout_pace`) |
 | Encoder rate, four lanes, binary tree, ToT off, clusters of 2 to 10, builder backlog waiting | 2.96 regions per cycle along eta, 2.73 along phi (the output held the encoder in 31 % of the phi window) | at least 2.0 | `make test` (`top_encoder_rate`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane | 3.44 % of 31,733 flops | at most 15 % | `make test` (`top_power_low_occ`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes | 3.44 % of 31,733 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE clear | 3.49 % of 33,522 flops (the 76 status-capture flops on the free-running clock count in every cycle) | at most 15 % | `make test` (`top_power_low_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes, histogram ENABLE clear | 3.49 % of 33,522 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE set | 3.53 % of 33,522 flops (the histogram's branch on 1.2 % of the time) | reported | `make test` (`top_hist_power_enabled`) |
+| Payload utilization, four lanes, histogram ENABLE set | 98.3 % plain and 97.8 % binary tree at 1e-3 random clusters with the window at region 0; 64.2 % with the calibration workload (256 regions of the window in every event), where the histogram's one region every two cycles holds the readout to 0.500 regions of the window per cycle | reported | `make test` (`top_hist_utilization_enabled`) |
+| ToT histogram, regions per cycle into a full window | 0.496 (seed 1, 170 regions in 343 cycles, every gap between counts 2 cycles) | one region every two cycles | `make test` (`unit_tot_hist`) |
+| ToT histogram against the C model, all 4,096 counters, `HIST_REGIONS` and `SATURATED` | no mismatch in the 25 `top_hist_` tests of seed 1 (random clusters with the window at 0, in the middle and at 8960, calibration at one and four lanes, ToT off, hit limit, saturation, window edges, read-back drops, clears, resets, link test and lane change in a scan); about 320,000 checks per seed of the unit test | no mismatch | `make test` (`top_hist_*`, `unit_tot_hist`) |
+| `HIST_DATA` read back-to-back (one every 3 cycles), one lane | 1,020 of 4,096 reads dropped and counted in `READBACK_DROPPED`, every block filed by its row and bin, the missing counters read again; 2,843 of 4,096 dropped behind a data backlog | every counter read, none misfiled | `make test` (`top_hist_read_back_to_back`, `top_hist_read_backlog`) |
+| Registers' clock request | leaves flops: the latest input reaching `o_clk_req` arrives at 3.73 ns after sizing (from the status capture's `o_any`, the decoder's read and write and the histogram's strobes), where the OR of nine late status events arrived at 9.72 ns; `sby_regs` +1.069 ns after sizing on `i_addr` to `o_hist_rd` | from flops | `syn/unit_timing.sh sby_regs sby_status_capture` |
 | Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 35.5 % of 31,733 flops | none | `make test` (`top_power_high_occ`) |
 | Link test start and stop on an idle chip, one and four lanes, each test lane of four setups | test-start block presented in S + 2 on every test lane; marker in T + 2 on a lane without a pattern, and in the cycle after the pattern block presented in T + 1 is taken on a test lane (T + 2 to T + 5); the distributor's clock off before the write | S + 2 and T + 1, as the specification states | `make test` (`top_link_start_stop_idle`) |
 | Link pattern blocks checked block by block against the model, codes 1 to 7 on one, two and four lanes with serializer stalls | 2,119, 4,302 and 8,749 blocks, at least 301 per code and lane, no mismatch | no mismatch | `make test` (`top_link_patterns_one_lane`, `_two_lanes`, `_four_lanes`) |
@@ -138,8 +144,8 @@ testbenches.
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.93 to 3.94 over seeds 1 to 3 (3.04 to 3.08 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 99.8 % (376 of 377 lines, 465 of 466 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
-| Test plan cover points | 425 of 425 hit, none excluded | all hit or listed | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's points) | 99.8 % (410 of 411 lines, 511 of 512 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
+| Test plan cover points | 466 of 466 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 37 of 39 killed (29 rows of the earlier draw, M32 gone with its line, and 10 rows over the link test lines); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 32 of 32 tasks pass (10 unbounded proofs, 11 bounded at depth 4 to 16, 11 covers) | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 26.6 minutes on the 8 cores beside three layouts using 3 threads each (lint 12 s, elab 8 s, test 889 s, mutants 504 s, formal 159 s, coverage 25 s); 194 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 194 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
