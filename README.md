@@ -294,25 +294,17 @@ or a weakness found, with its reason. No test is in
   the eight-group builder, whose select spans six more groups than the
   earlier two-group layout.
 - `make netlist-sim` and `make power` were not run on the current RTL. The
-  netlist build takes about 9.8 GB and 35 minutes, and it was stopped to
-  keep memory for the layouts and CI beside it. Their figures in the table
-  are those of the RTL before the registered EoC view and the link test.
-- The `make synth` and `make unit-timing` figures were taken one commit
-  before the current RTL, which reorders the OR of the registers' clock
-  request for the layout. A Yosys equivalence check of the two versions of
-  `sby_regs` (`equiv_make`, `equiv_simple`, `equiv_induct`) proved every
-  output equal.
-- The registers miss setup at the slow corner by 0.04 ns after two
-  attempts, on the path from `i_hit_limit_trunc` (4.5 ns budget) to
-  `o_clk_req` (10.5 ns budget), which leaves 2.5 ns for the OR of every
-  status event in the clock request. The link test's inject strobe added
-  one term to that OR. The second attempt, on a copy of the RTL that joined
-  the two late events last in the OR, kept the same gate chain after the
-  flow's synthesis and missed by 0.17 ns, so that change was taken back.
-  The best figure is -0.04 ns, with no router DRC violation and positive
-  hold at both corners. A fix in the RTL would capture the status events
-  in flops on the ungated clock and request the branch's clock from those
-  flops, which costs a few always-clocked flops.
+  netlist build takes about 9.8 GB and 35 minutes and needs `make synth`
+  first, and the cores were held by the layouts. Their figures in the table
+  are those of the RTL before the registered EoC view, the link test and
+  the ToT histogram.
+- `make synth` and `make unit-timing` of the whole unit list were not run
+  on the current RTL, because the layouts held seven threads for the whole
+  run. Their figures in the table are those of the RTL before the ToT
+  histogram and the status capture. `syn/unit_timing.sh` was run for the
+  units that changed (registers, status capture, skid buffer, lane
+  distributor, power controller and the histogram), with the figures given
+  in the table and in `doc/microarchitecture.rst`.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
   In `make unit-timing` it shows -0.251 ns on the ABC netlist and +0.236 ns
@@ -503,9 +495,26 @@ or a weakness found, with its reason. No test is in
 - `.ci/run` installs missing tools with apt, but sby, eqy and slang are not
   Debian packages, so a machine without them stops with "required tool ...
   is not available".
-- Later work from the requirements is not built: per-region ToT histograms,
-  a self-triggered mode, the aggregation input, parity on the EoC buffers and
-  a fine-time field.
+- Later work from the requirements is not built: a self-triggered mode, the
+  aggregation input, parity on the EoC buffers and a fine-time field.
+- The histogram's formal checks are bounded only, at 2 rows and 2-bit
+  counters: every property to depth 11 (two counted regions and their
+  reads), the control properties to depth 24 with the SRAM data free. An
+  unbounded pdr run did not converge in 15 minutes. `o_saturated` is checked
+  to come with its count and with a saturation of the watched counter, not
+  to stay low otherwise.
+- Most histogram meeting tests read the builder's output handshake in
+  `sby_top` to know the cycle in which a region was handed on, so they fail
+  on the netlist by design. Only `top_hist_regs` and
+  `top_hist_disabled_no_hold` read the ports alone. The review case of a
+  `HIST_REGIONS` write at t and a `CLEAR` at t + 3 cannot be driven, since a
+  write takes 7 symbols, so the test issues the two writes back to back in
+  both orders. `HIST_REGIONS` saturating at `16'hFFFF` is not tested.
+- With `HIST_CTRL.ENABLE` set, a window that every event fills holds the
+  readout to the histogram's one region every two cycles, as specified, so
+  the calibration workload reaches 64.2 % payload utilization at four lanes.
+  The utilization, encoder-rate and clock-enabled targets are measured with
+  `ENABLE` clear.
 - During a link test with triggers running, the stages behind the stopped
   deal hold data and keep their clocks on, so 49.1 % of flops are
   clock-enabled in a four-lane PRBS31 test at 1e-6, and the trigger table
