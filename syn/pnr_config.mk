@@ -45,6 +45,14 @@ ifeq ($(SBY_UNIT),eoc_buffer)
 export HOLD_SLACK_MARGIN = 0.45
 endif
 
+# Every input of the status capture goes straight to a flop, so each one
+# needs hold delay behind its 0.2 ns minimum. At 0.2 ns the repair reached
+# the flow's cap of buffers (RSZ-0060, 101 inserted) at +0.107 ns, so the
+# capture's repair aims 0.1 ns above each check.
+ifeq ($(SBY_UNIT),status_capture)
+export HOLD_SLACK_MARGIN = 0.1
+endif
+
 # SETUP MARGIN
 # In the EoC buffer's layout of the registered view, the hold repair put two
 # delay cells (1.18 ns at the slow corner) on the path from i_pop to the view
