@@ -146,9 +146,9 @@ testbenches.
 | EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
 | Line and branch coverage of the RTL (Verilator's points) | 99.8 % (410 of 411 lines, 511 of 512 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
 | Test plan cover points | 466 of 466 hit, none excluded | all hit or listed | `make coverage` |
-| Planted faults | 37 of 39 killed (29 rows of the earlier draw, M32 gone with its line, and 10 rows over the link test lines); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
-| Formal checks | 32 of 32 tasks pass (10 unbounded proofs, 11 bounded at depth 4 to 16, 11 covers) | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 26.6 minutes on the 8 cores beside three layouts using 3 threads each (lint 12 s, elab 8 s, test 889 s, mutants 504 s, formal 159 s, coverage 25 s); 194 passed, 0 failed. Two cores took 40.2 minutes for an earlier set of 126 checks and have not been timed with the current set of 194 | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| Planted faults | 47 of 49 killed (29 rows of the first draw, 10 over the link test lines and 10 over the histogram, the registers' new lines, the status capture and the top's fork); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
+| Formal checks | 35 of 35 tasks pass (10 unbounded proofs, 13 bounded at depth 4 to 24, 12 covers), the histogram's three tasks among them | all pass | `make formal` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 40.9 minutes on the 8 cores beside layouts holding seven to eight threads (lint 6 s, elab 5 s, test 1,145 s, mutants 1,173 s, formal 114 s, coverage 12 s); 235 passed, 0 failed. Not timed on a free machine with the current set of 235 checks; the earlier set of 194 took 26.6 minutes beside three layouts of 3 threads each | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 239,976 cells, 28,604 flops, 5.98 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 133,876 cells (23,494 and 110,382), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (23,741 buffers), before placement | +3.58 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.08 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
