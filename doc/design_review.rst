@@ -259,8 +259,13 @@ under ``dv/formal`` and its task in the ``.sby`` file.
      - ``make unit-timing`` (+0.236 ns for the builder and +0.274 ns for the
        EoC buffer after sizing), ``entry_ring/prove`` (the view flops equal the view mux of
        the head flops), ``unit_eoc_buffer`` (1.0 rows per cycle as before)
-       and ``top_utilization``. No layout of either unit on the registered
-       view has finished yet (README known issues).
+       and ``top_utilization``. In the EoC buffer's layout on the
+       registered view (22,088 cells, no router DRC violation) the pop input
+       misses setup at the slow corner by 0.27 ns, because the hold repair
+       puts two delay cells on the path from ``i_pop`` to the view flops
+       (a second attempt with a setup margin in the repair gave -0.33 ns).
+       The eight-group builder's layout had not finished when the run
+       ended, so the builder's side has no layout figure.
    * - 22
      - Idle chip, one lane. A ``LINK_TEST`` write enables the framer's
        branch, but nothing wakes the distributor, which owns the start, so

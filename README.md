@@ -158,7 +158,7 @@ testbenches.
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 92 connections, 88 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder and the builder's pop at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist (RTL before the registered EoC view and the link test, not run again) | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window (RTL before the registered EoC view and the link test, not run again) | 5.50 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.2 mW at 1e-3 (36.4, 8.58, 2.74), 100 % of 862,599 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the EoC buffer on its registered view, the eight-group event builder and the stream assembler have no finished layout on the current RTL and SDC, nor has the lane framer with its pattern generator; the registers miss setup at the slow corner by 0.04 ns after two attempts; the lane distributor and the trigger manager pass on the current SDC, and seven units pass on the earlier SDC with unchanged budgets (table below, known issues) | every unit passes | `make pnr` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the EoC buffer misses slow-corner setup by 0.27 ns after two attempts, the eight-group event builder and the ToT histogram did not finish, and the trigger manager and hit-map encoder were not laid out again against the current SDC; twelve units pass on the current SDC (table below, known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
 
@@ -188,39 +188,44 @@ block, which duplicates far more logic than a mapping per unit.
 The layouts of `make pnr` (extracted parasitics, propagated clocks, slacks
 in ns). Each row gives the RTL commit it was laid out from, the SDC it was
 signed off against, by the first eight digits of the SDC's SHA-1 as
-`syn/pnr.sh` records them, and the hold margin of its repair. `449ec7b2` is
-the current `syn/constraint.sdc`, and `44e1da5` holds the current RTL. A
-unit whose RTL and port budgets have not changed since its layout keeps its
-row with the SDC it was signed off against:
+`syn/pnr.sh` records them, and the hold margin of its repair. `f01648b3` is
+the current `syn/constraint.sdc`, and `765137a` holds the current RTL. The
+rows laid out from `e1f5f40` cover units whose RTL has not changed since
+(the package gained only the histogram's constants and read-back field,
+which these units do not use). A unit whose RTL and port budgets have not
+changed since its layout keeps its row with the SDC it was signed off
+against:
 
 | unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time | RTL | SDC | hold margin | verdict |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| registers | 4,064 | 350 | -0.04 | +0.37 | +1.30 | +0.15 | 33 min | 44e1da5 | 449ec7b2 | 0.2 | FAIL, second attempt -0.17 (known issues) |
-| lane distributor | 2,105 | 220 | +0.32 | +0.38 | +0.73 | +0.12 | 25 min | 44e1da5 | 449ec7b2 | 0.2 | pass |
-| lane framer (with its pattern generator) | in detailed routing (1,253 router violations in its second pass) when the run ended, no figure | | | | | | | 44e1da5 | 449ec7b2 | 0.2 | no layout |
-| trigger manager | 14,548 | 870 | +0.19 | +0.49 | +1.22 | +0.20 | 1 h 46 | 655ffa8, unchanged since | 449ec7b2, laid out against 4651a8d6 | 0.2 | pass |
-| ToT packer | 9,554 | 710 | +0.30 | +0.47 | +1.01 | +0.13 | 45 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
-| hit-map encoder | 9,227 | 710 | +2.18 | +0.46 | +3.04 | +0.11 | 43 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
-| column sequencer | 3,731 | 340 | +2.62 | +0.34 | +4.97 | +0.16 | 23 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
-| block splitter | 927 | 140 | +4.36 | +0.24 | +5.32 | +0.19 | 7 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
-| command decoder | 312 | 130 | +0.75 | +0.34 | +2.07 | +0.18 | 2 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
-| power controller | 179 | 130 | +0.22 | +0.34 | +0.69 | +0.25 | 1 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
-| skid buffer | 43 | 130 | +1.00 | +0.26 | +1.79 | +0.20 | 1 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass |
-| EoC buffer, three SRAM macros, registered view | in detailed routing (13,403 router violations in its third pass) when the run ended, no figure | | | | | | | bfa791d | 4ced7bb7 | 0.45 | no layout |
-| event builder, eight column groups | stopped at the start of detailed routing to free its slot, no figure | | | | | | | 655ffa8, unchanged since | 4ced7bb7 | 0.2 | no layout |
-| stream assembler | stopped in detailed routing after 2 h 20 (31,197 violations after the router's first pass) to free its slot | | | | | | | 655ffa8, unchanged since | 4651a8d6 | 0.2 | no layout on the current SDC |
+| registers (clock request from flops, histogram registers) | 4,674 | 380 | +0.18 | +0.37 | +1.26 | +0.14 | 45 min | 765137a | f01648b3 | 0.2 | pass |
+| status capture | 516 | 130 | +3.37 | +0.55 | +4.03 | +0.07 | 3 min | 765137a | f01648b3 | 0.1 | pass, second attempt (the first stopped at the buffer cap of the hold repair at 0.2 ns) |
+| power controller (28 branches) | 185 | 130 | +0.21 | +0.34 | +0.68 | +0.25 | 1 min | 765137a | f01648b3 | 0.2 | pass |
+| lane distributor | 2,296 | 250 | +0.57 | +0.28 | +0.83 | +0.05 | 14 min | 765137a | f01648b3 | 0.2 | pass |
+| skid buffer | 43 | 130 | +0.50 | +0.26 | +1.38 | +0.20 | 1 min | 765137a | f01648b3 | 0.2 | pass |
+| lane framer (with its pattern generator) | 2,396 | 320 | +0.42 | +0.29 | +0.77 | +0.06 | 24 min | 765137a | f01648b3 | 0.2 | pass |
+| command decoder | 312 | 130 | +0.75 | +0.34 | +2.07 | +0.18 | 2 min | 765137a | f01648b3 | 0.2 | pass |
+| block splitter | 927 | 140 | +4.36 | +0.24 | +5.32 | +0.19 | 7 min | 765137a | f01648b3 | 0.2 | pass |
+| column sequencer | 3,731 | 340 | +2.62 | +0.34 | +4.97 | +0.16 | 41 min | 765137a | f01648b3 | 0.2 | pass |
+| stream assembler | 33,369 | 1,320 | +0.24 | +0.46 | +4.34 | +0.19 | 1 h 48 | e1f5f40 | f01648b3, laid out against 449ec7b2 | 0.2 | pass |
+| EoC buffer, three SRAM macros, registered view | 22,088 | 1,320 | -0.27 | +0.37 | +1.22 | +0.01 | 1 h 43 | e1f5f40 | 449ec7b2 | 0.45 | FAIL; second attempt with 0.4 ns setup margin in the repair (765137a, f01648b3) -0.33 (known issues) |
+| ToT histogram, three SRAM macros | in the router's incremental pass after antenna repair when the run ended (no violation left after its main pass), no figure | | | | | | | 765137a | f01648b3 | 0.2 | no layout |
+| event builder, eight column groups | in the router's incremental pass after antenna repair when the run ended (no violation left after its main pass, about 3 h 30 from the start), no figure | | | | | | | e1f5f40 | 449ec7b2 | 0.2 | no layout |
+| ToT packer | 9,554 | 710 | +0.30 | +0.47 | +1.01 | +0.13 | 1 h 32 | 765137a | f01648b3 | 0.2 | pass |
+| trigger manager | 14,548 | 870 | +0.19 | +0.49 | +1.22 | +0.20 | 1 h 46 | 655ffa8, unchanged since | 449ec7b2, laid out against 4651a8d6 | 0.2 | pass on an earlier SDC; its layout was not kept, so it was not signed off against f01648b3 |
+| hit-map encoder | 9,227 | 710 | +2.18 | +0.46 | +3.04 | +0.11 | 43 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass on an earlier SDC; its layout was not kept, so it was not signed off against f01648b3 |
 
-Earlier layouts that no longer sign anything off: the event builder at two
-column groups (15,763 cells, +0.33 ns slow setup on the view-to-pop path's
-earlier 5.5 ns budget), the EoC buffer before its view was registered
-(21,672 cells, -0.22 ns slow setup on its pop input) and the registers,
-lane distributor and lane framer before the link test (+0.20, +0.42 and
-+0.46 ns slow setup). The stream assembler's last finished layout (32,153
-cells, +2.52 ns slow setup, 3 h 17) was signed off against SDC `511585a6`,
-whose minimum delays did not compose, and it is not kept. The layouts of
-the seven units above with unchanged budgets were not kept either, so they
-were not signed off again against the current SDC. The trigger manager's
-layout of the current RTL was signed off again with `syn/pnr.sh --signoff`.
+Earlier layouts that no longer sign anything off: the registers before the
+status capture (-0.04 ns slow setup on `i_hit_limit_trunc` to `o_clk_req`
+after two attempts), the event builder at two column groups (15,763 cells,
++0.33 ns slow setup on the view-to-pop path's earlier 5.5 ns budget), the
+EoC buffer before its view was registered (21,672 cells, -0.22 ns slow
+setup on its pop input), and the stream assembler's layout against SDC
+`511585a6`, whose minimum delays did not compose. Every global route of
+this run had no overflow (the stream assembler 11.8 % of its routing
+resources, the EoC buffer 10.9 %, the event builder 11.9 %, the lane
+framer 9.8 %), so the long detailed routing comes from Metal2 spacing and
+shorts in the router's first passes, not from global congestion.
 
 Every passing unit is routed with no unrouted net and no router DRC
 violation, and so is the EoC buffer. The EoC buffer's macros sit in a 40 um
@@ -279,20 +284,24 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass, so release 1.0 is not declared. Three
-  layouts of the current RTL and SDC did not finish: the EoC buffer with its
-  registered view (still in detailed routing after 2 h 15, with 13,403 router
-  violations in its third pass, when the run ended), the event builder at
-  its full eight column groups (stopped at the start of detailed routing to
-  free a layout slot) and the stream assembler (stopped after 2 h 20 of
-  detailed routing, with 31,197 violations after the router's first pass,
-  to free a slot). The three ran together with other layouts and CI on the
-  eight cores, and the stream assembler alone took 3 h 17 before, so each
-  needs a layout slot of its own from the start of a run. The lane framer
-  with its pattern generator (7,895 cells for four framers in `make synth`)
-  was still in detailed routing when the run ended. No layout covers
-  the eight-group builder, whose select spans six more groups than the
-  earlier two-group layout.
+- Layout. `make pnr` does not pass, so release 1.0 is not declared. The EoC
+  buffer with its registered view misses setup at the slow corner after two
+  attempts, best -0.27 ns (22,088 cells, no router DRC violation, hold
+  +0.37 and +0.01 ns). On the failing path from `i_pop` to the view flops
+  the hold repair puts two or three delay cells (0.6 to 0.75 ns each),
+  because `i_pop` may change 0.5 ns after the edge while the ring's flops
+  see the clock 0.75 to 0.94 ns after the port and the repair aims 0.45 ns
+  above the check. The second attempt kept 0.4 ns of setup slack in the
+  repair and still got three delay cells and -0.33 ns, so the margin does
+  not steer the hold repair. A fix needs a later minimum on `i_pop` (the
+  builder's pop held longer), a lower hold margin on that input alone, or
+  the pop registered in the buffer, and each changes budgets or RTL that
+  the builder's layout shares. The event builder at eight column groups
+  and the ToT histogram were in the router's incremental pass after antenna
+  repair, with no violation left after the main pass, when the run ended,
+  so they have no figure. The trigger manager and the hit-map encoder were
+  not laid out against the current SDC in this run (their RTL and budgets
+  are unchanged, and their earlier layouts were not kept).
 - `make netlist-sim` and `make power` were not run on the current RTL. The
   netlist build takes about 9.8 GB and 35 minutes and needs `make synth`
   first, and the cores were held by the layouts. Their figures in the table
