@@ -158,7 +158,7 @@ testbenches.
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 92 connections, 88 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder and the builder's pop at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist (RTL before the registered EoC view and the link test, not run again) | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window (RTL before the registered EoC view and the link test, not run again) | 5.50 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.2 mW at 1e-3 (36.4, 8.58, 2.74), 100 % of 862,599 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the EoC buffer misses slow-corner setup by 0.27 ns after two attempts, the eight-group event builder and the ToT histogram did not finish, and the trigger manager and hit-map encoder were not laid out again against the current SDC; twelve units pass on the current SDC (table below, known issues) | every unit passes | `make pnr` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the EoC buffer misses slow-corner setup by 0.27 ns after two attempts, the eight-group event builder and the ToT histogram did not finish, and the trigger manager and hit-map encoder were not laid out again against the current SDC; eleven units pass on the current SDC (table below, known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
 
