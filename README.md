@@ -153,9 +153,9 @@ testbenches.
 | Event builder and the eight EoC buffers (without SRAM) | 133,876 cells (23,494 and 110,382), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (23,741 buffers), before placement | +3.58 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.08 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,800 = 3 x 600 protected bits (the link test registers add 19) | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 14 of 14 units, from +0.236 ns (event builder, view to pop, met by the buffering alone) and +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.52 ns (reset to lane power-down), the registers at +0.54 ns and the power controller at +0.58 ns. Before sizing, with the reset cut, the event builder shows -0.251 ns and the EoC buffer +0.161 ns on the same paths, and the other 12 units +0.54 to +5.70 ns | at least 0 | `make unit-timing` |
-| Connections through logic on both sides of a unit boundary | 40, each within 11.5 ns of driver plus receiver budget (the distributor's inject output to the framers' inject input among them) | all | `make unit-timing` |
-| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 92 connections, 88 at 0.3 ns hold and 0.2 ns minimum, 3 from the EoC view to the event builder and the builder's pop at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 16 of 16 units, from +0.236 ns (event builder, view to pop, met by the buffering alone) and +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.40 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The ToT histogram shows +1.71 ns (to its ready output) and the registers +1.07 ns (address to the histogram read strobe). Before sizing, with the reset cut, the event builder shows -0.251 ns and the EoC buffer +0.161 ns on the same paths, and the other 14 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
+| Connections through logic on both sides of a unit boundary | 54, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake among them) | all | `make unit-timing` |
+| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 123 connections, 119 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist (RTL before the registered EoC view and the link test, not run again) | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window (RTL before the registered EoC view and the link test, not run again) | 5.50 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.2 mW at 1e-3 (36.4, 8.58, 2.74), 100 % of 862,599 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the EoC buffer misses slow-corner setup by 0.27 ns after two attempts, the eight-group event builder and the ToT histogram did not finish, and the trigger manager and hit-map encoder were not laid out again against the current SDC; eleven units pass on the current SDC (table below, known issues) | every unit passes | `make pnr` |
