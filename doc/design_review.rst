@@ -1,24 +1,21 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan (findings 1 to 10), and a second time later by
-reading the plan and the requirements (findings 11 to 15). Findings 16 to 20
-come from a review of the change that stores each entry once between the EoC
-buffer's SRAM read register and the builder's select, worked through its plan
-before the RTL was written. Finding 21 is the registered view that took
-the loop from the EoC view to the builder's pop off zero slack. Findings 22
-to 26 come from a review of the link test patterns, and findings 27 to 30
-from a review of the ToT histogram, each worked through its plan before the
-RTL was written by a reviewer who had only the requirements and the plan.
-For the histogram the reviewer also stepped the forwarding through the same
-row at distance one with a register read between the updates and found it
-sound. Each finding below
-was worked as a concrete case. The table gives the case, its severity, the
-fix now in the design, and the test or run that covers it. Test names are
-those of ``make test`` (``top_`` tests in ``dv/tests/top_tests.txt``,
-``unit_`` tests under ``dv/unit``). A formal task is named by its directory
-under ``dv/formal`` and its task in the ``.sby`` file.
+Findings 1 to 10 were found in the plan before design work, with only the
+requirements and the plan at hand, and findings 11 to 15 in a second reading
+of the plan and the requirements. Findings 16 to 20 come from the change that
+stores each entry once between the EoC buffer's SRAM read register and the
+builder's select, worked through its plan before the RTL was written.
+Finding 21 is the registered view that took the loop from the EoC view to the
+builder's pop off zero slack. Findings 22 to 26 come from the link test
+patterns, and findings 27 to 30 from the ToT histogram, each worked through
+its plan before the RTL was written, with only the requirements and the plan
+at hand. Each finding below was worked as a concrete case. The table gives
+the case, its severity, the fix now in the design, and the test or run that
+covers it. Test names are those of ``make test`` (``top_`` tests in
+``dv/tests/top_tests.txt``, ``unit_`` tests under ``dv/unit``). A formal task
+is named by its directory under ``dv/formal`` and its task in the ``.sby``
+file.
 
 .. list-table::
    :header-rows: 1
@@ -375,4 +372,6 @@ under ``dv/formal`` and its task in the ``.sby`` file.
      - low
      - The budget gives 27 macros and about 2.5 mm^2, under the one macro
        name (``RM_IHPSG13_1P_256x64_c2_bm_bist``).
-     - ``make synth`` macro count and area in the README
+     - ``make synth`` macro count and area in the README, once it is run
+       with the histogram (its figures there, 24 macros and 2.24 mm^2, are
+       from the RTL before the histogram)

@@ -554,9 +554,9 @@ occupying a place. While ``ENABLE`` is set the builder hands on a beat only
 when the encoder and the histogram can both take it, so a window that many
 regions of every event fall into holds the readout to one region in the
 window every two cycles, and a register read of ``HIST_DATA`` costs the
-counting one more cycle. The targets of the requirements (payload
-utilization, encoder rate and the clock-enabled fraction) are measured with
-``ENABLE`` clear.
+counting one more cycle. The performance targets (payload utilization,
+encoder rate and the clock-enabled fraction) are measured with ``ENABLE``
+clear.
 
 Reading the counts. ``HIST_ADDR`` holds a row (bits 11:4) and a bin (bits
 3:0). A read of ``HIST_DATA`` that gets a read-back block returns the

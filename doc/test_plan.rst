@@ -7,9 +7,9 @@ command driver, a pixel-matrix model that answers the 48 column buses, and
 one serializer model per lane. Its scoreboard rebuilds the dealt sequence
 from the lanes, decodes every stream with the C decoder, checks each event
 against the hits that were injected for its trigger, and compares each stream
-bit for bit with the C encoder. The four hardest units (EoC buffer, event
-builder, hit-map encoder, stream assembler) also have testbenches of their
-own under ``dv/unit``.
+bit for bit with the C encoder. Five units (EoC buffer, event builder,
+hit-map encoder, stream assembler, ToT histogram) also have testbenches of
+their own under ``dv/unit``.
 
 Every test runs in ``make test``. A top-level test is named ``top_<name>``
 after its line in ``dv/tests/top_tests.txt`` (one run per listed seed), and a
@@ -1189,8 +1189,8 @@ each of its clears, from the same signals as ``clear_stages_cg``.
 ``top_clear_busy_units`` fails unless its own clears find every unit busy
 at least once.
 
-Points not yet reached
-----------------------
+Points reached last
+-------------------
 
 The points below were the last to be reached, each by a directed test
 written for it.

@@ -83,12 +83,13 @@ through logic on both sides`_), so they no longer hold their data through the
 view mux, and only the payload fields still do. The view's 0.6 ns hold was
 kept all the same. The builder's pop is the reason: in a standalone OpenSTA
 read of the builder's ``make unit-timing`` netlist with the fast-corner
-Liberty and an ideal clock, its shortest path from the view inputs to
-``o_pop`` keeps +0.004 ns over the pop's 0.6 ns hold with the view changing
-at 0.5 ns, and -0.196 ns with the view at 0.3 ns. A lower view minimum would
-therefore put hold delay on the select's path to the pop, which sets the
-builder's setup slack. The hold delay that the EoC buffer's layout may add
-behind its registered view bits is counted in their 2.4 ns.
+Liberty and an ideal clock (a read that no make target repeats), its
+shortest path from the view inputs to ``o_pop`` keeps +0.004 ns over the
+pop's 0.6 ns hold with the view changing at 0.5 ns, and -0.196 ns with the
+view at 0.3 ns. A lower view minimum would therefore put hold delay on the
+select's path to the pop, which sets the builder's setup slack. The hold
+delay that the EoC buffer's layout may add behind its registered view bits is
+counted in their 2.4 ns.
 
 The flow's hold repair aims 0.2 ns above every check (``HOLD_SLACK_MARGIN``
 in ``syn/config.mk``), so the margin is counted once on each side of a
@@ -104,8 +105,8 @@ that passes the OR of a shared branch is checked from the unit that drives
 it. ``make unit-timing`` fails when a connection breaks the rule. For the
 current RTL it checks 106 connections, 102 of them at the default pair and the
 three view connections and the pop at 0.6 and 0.5 ns, and every one holds.
-The ToT histogram is still a port list with no path, so its connections are
-not in that count (`Connections of the ToT histogram`_).
+The count was taken while the ToT histogram was a port list with no path, so
+its connections are not in it (`Connections of the ToT histogram`_).
 
 The ports of ``sby_top`` lie outside that check. The block's own inputs
 (column buses, command port, serializer ready) assume the 0.2 ns minimum, so
@@ -310,7 +311,7 @@ view-to-pop path and the EoC buffer +0.018 ns on its pop input, and the EoC
 buffer's layout kept +0.02 ns on the view's ordering fields.
 
 The view's ordering fields, valids and empty flag now leave flops, whose next
-state the late pop picks (``doc/microarchitecture.rst``, EoC buffer), so the
+state the late pop picks (Sibuyan-ROC microarchitecture, "Front end"), so the
 view mux is out of the loop. After sizing in ``make unit-timing`` the view mux
 took 1.54 ns of the ordering fields' 3.6 ns, while a registered view bit
 takes 0.27 ns. Of the 1.2 ns the view gave up, 0.5 ns went to the builder and
@@ -327,7 +328,8 @@ mux of the head flops and go to the builder's beat registers, so they get
 their own pair, 5.5 ns in the EoC buffer and 6.0 ns in the builder. The pair
 was 5.0 and 6.5 ns until the EoC buffer's last layout, where the payload
 needed 5.03 ns of its 5.0 ns after the hold delay of the view's 0.6 ns hold
-(a standalone OpenSTA read of the final parasitics), while in
+(a standalone OpenSTA read of the final parasitics, which no make target
+repeats), while in
 ``make unit-timing`` the builder's payload paths used 2.1 ns of their
 6.5 ns. The view's hold stays (`Minimum delays`_), so 0.5 ns of the pair
 moved to the EoC side. The SDC picks the payload bits of
@@ -346,7 +348,7 @@ from ``i_retire_cnt``.
 
 The registers' clock request is an OR of flops and of the voters' disagree
 flags, since the status events reach it through the capture's ``o_any`` flop
-(``doc/microarchitecture.rst``, ToT histogram). Its inputs from other units
+(Sibuyan-ROC microarchitecture, "ToT histogram"). Its inputs from other units
 (the decoder's read and write, ``o_any`` and the histogram's strobes) leave
 flops and arrive at the plain 3.0 ns, so ``o_clk_req`` gets 5.0 ns instead of
 10.5 ns, which leaves 2.0 ns for the OR behind those inputs. In
@@ -360,15 +362,15 @@ events in the OR it left at 9.72 ns of its 10.5 ns, and the layout missed by
 ``sby_regs`` (302 flops in its netlist against 504 in the flop table), so the
 disagree flags are constant there and their path to ``o_clk_req`` is not
 timed. A separate synthesis of the same RTL with each ``sby_tmr_copy`` kept,
-timed with the same SDC before sizing, gives 2.12 ns from a copy's flop
-through the compare and the OR, 4.22 ns from ``i_wr``, and +0.778 ns of
-worst slack for the unit, on ``o_clk_req``.
+timed with the same SDC before sizing (a run that no make target repeats),
+gives 2.12 ns from a copy's flop through the compare and the OR, 4.22 ns
+from ``i_wr``, and +0.778 ns of worst slack for the unit, on ``o_clk_req``.
 
 Connections of the ToT histogram
 --------------------------------
 
 The builder's output handshake is forked in ``sby_top`` by an AND on each
-side (``doc/microarchitecture.rst``, ToT histogram), and the voted
+side (Sibuyan-ROC microarchitecture, "ToT histogram"), and the voted
 ``HIST_CTRL.ENABLE`` selects the fork. The AND takes the glue allowance, so
 the pairs through it must fit in 11.0 ns. The builder's budgets do not
 change (``o_valid`` 4.0 ns, ``i_ready`` 9.0 ns), so the encoder skid
@@ -426,9 +428,10 @@ above to keep the margin, its side must stay within these figures:
      - 10.0
 
 ``o_count``, ``o_saturated``, ``o_walk_start`` and ``o_busy`` leave flops
-and reach the registers at the plain 9.5 ns. The port list of
-``sby_tot_hist`` has no path yet, so ``make unit-timing`` finds no port
-classes for it and fails on that unit until its pipeline is written.
+and reach the registers at the plain 9.5 ns. The connection counts above
+were taken before the histogram's pipeline was written. The unit timing of
+``sby_tot_hist`` is given in the Sibuyan-ROC microarchitecture ("ToT
+histogram").
 
 How unit results compose
 ------------------------
@@ -455,9 +458,14 @@ buffered and sized by OpenROAD with ``syn/repair_timing.tcl`` against its own
 budgets, the same repair that ``make synth`` runs on the whole block. The
 timing is before placement, with zero wire length and an ideal clock, and the
 SRAM macro of the EoC buffer is timed with its own slow-corner Liberty. The
-ABC column is the slack of the netlist before sizing, with the reset input
-cut because it is still one unbuffered net. After sizing the reset is
-buffered and timed like any other input.
+rows of the registers, the status capture, the skid buffer, the lane
+distributor and the power controller come from ``syn/unit_timing.sh``, the
+script of ``make unit-timing``, run on those units for the current RTL. The
+other rows come from the last run of the whole unit list, on RTL before the
+ToT histogram and the status capture, and the RTL of those units has not
+changed since. The ABC column is the slack of the netlist before sizing,
+with the reset input cut because it is still one unbuffered net. After
+sizing the reset is buffered and timed like any other input.
 
 .. list-table::
    :header-rows: 1
@@ -545,11 +553,11 @@ buffered and timed like any other input.
      - 36
 
 All 15 units meet 12.5 ns after sizing, and every connection in the list
-above leaves the margin. The ToT histogram is left out, because its port list
-has no path to time. The two sides of the view and pop loop were
-measured by ``./syn/unit_timing.sh sby_eoc_buffer sby_event_builder``, the
-two units of ``make unit-timing``, on the registered view and the budgets
-above. The EoC buffer's pop input has 2.1 ns
+above leaves the margin. The ToT histogram is timed in the Sibuyan-ROC
+microarchitecture ("ToT histogram"). The two sides of the view and pop loop
+were measured by ``./syn/unit_timing.sh sby_eoc_buffer sby_event_builder``,
+the script of ``make unit-timing`` run on those two units, on the registered
+view and the budgets above. The EoC buffer's pop input has 2.1 ns
 (`Connections through logic on both sides`_) and keeps +0.274 ns after
 sizing, +0.161 ns before, on its path to the registered empty flag, whose
 ring term the pop picks after a compare of the ring's count and append. The
@@ -629,7 +637,7 @@ late by the gate's delay, 0.61 to 0.67 ns at the slow corner in the power
 controller's layout (``make pnr``), so only about 0.33 ns of its margin is
 left for the wire and the skew.
 
-The integrator must balance the tree so that, at both corners:
+The top-level tree must be balanced so that, at both corners:
 
 - every gated clock output of the power controller reaches its unit's clock
   port within 0.1 ns of every other unit clock port,
