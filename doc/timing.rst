@@ -103,10 +103,8 @@ a worst hold slack of +0.10 ns, so the other units keep 0.2 ns.
 in ``rtl/sby_top.sv``, with or without logic on either side. A clock request
 that passes the OR of a shared branch is checked from the unit that drives
 it. ``make unit-timing`` fails when a connection breaks the rule. For the
-current RTL it checks 106 connections, 102 of them at the default pair and the
+current RTL it checks 123 connections, 119 of them at the default pair and the
 three view connections and the pop at 0.6 and 0.5 ns, and every one holds.
-The count was taken while the ToT histogram was a port list with no path, so
-its connections are not in it (`Connections of the ToT histogram`_).
 
 The ports of ``sby_top`` lie outside that check. The block's own inputs
 (column buses, command port, serializer ready) assume the 0.2 ns minimum, so
@@ -124,7 +122,8 @@ is registered when it reaches only flops. ``syn/port_budgets.py`` then walks the
 ``rtl/sby_top.sv`` and lists every connection that is combinational in both
 units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
 both and fails when a pair leaves less than the margin. For the current RTL it
-lists 45 connections, grouped below by budget.
+lists 54 connections. Those of the ToT histogram are given in `Connections of
+the ToT histogram`_, and the others are grouped below by budget.
 
 .. list-table::
    :header-rows: 1
@@ -428,10 +427,7 @@ above to keep the margin, its side must stay within these figures:
      - 10.0
 
 ``o_count``, ``o_saturated``, ``o_walk_start`` and ``o_busy`` leave flops
-and reach the registers at the plain 9.5 ns. The connection counts above
-were taken before the histogram's pipeline was written. The unit timing of
-``sby_tot_hist`` is given in the Sibuyan-ROC microarchitecture ("ToT
-histogram").
+and reach the registers at the plain 9.5 ns.
 
 How unit results compose
 ------------------------
@@ -457,13 +453,9 @@ Worst setup slack of each unit at 12.5 ns, slow corner (1.08 V, 125 C), from
 buffered and sized by OpenROAD with ``syn/repair_timing.tcl`` against its own
 budgets, the same repair that ``make synth`` runs on the whole block. The
 timing is before placement, with zero wire length and an ideal clock, and the
-SRAM macro of the EoC buffer is timed with its own slow-corner Liberty. The
-rows of the registers, the status capture, the skid buffer, the lane
-distributor and the power controller come from ``syn/unit_timing.sh``, the
-script of ``make unit-timing``, run on those units for the current RTL. The
-other rows come from the last run of the whole unit list, on RTL before the
-ToT histogram and the status capture, and the RTL of those units has not
-changed since. The ABC column is the slack of the netlist before sizing,
+SRAM macro of the EoC buffer is timed with its own slow-corner Liberty. All rows
+come from one run of ``make unit-timing`` over the whole unit list on the
+current RTL. The ABC column is the slack of the netlist before sizing,
 with the reset input cut because it is still one unbuffered net. After
 sizing the reset is buffered and timed like any other input.
 
@@ -521,6 +513,11 @@ sizing the reset is buffered and timed like any other input.
      - +1.077
      - flop to ``o_in_flight``
      - 824
+   * - ``sby_tot_hist``
+     - +1.713
+     - +1.713
+     - flop to ``o_ready``
+     - 741
    * - ``sby_cmd_decoder``
      - +2.057
      - +2.065
@@ -552,9 +549,8 @@ sizing the reset is buffered and timed like any other input.
      - ``i_ready`` to ``o_ready``
      - 36
 
-All 15 units meet 12.5 ns after sizing, and every connection in the list
-above leaves the margin. The ToT histogram is timed in the Sibuyan-ROC
-microarchitecture ("ToT histogram"). The two sides of the view and pop loop
+All 16 units meet 12.5 ns after sizing, and every connection in the list
+above leaves the margin. The two sides of the view and pop loop
 were measured by ``./syn/unit_timing.sh sby_eoc_buffer sby_event_builder``,
 the script of ``make unit-timing`` run on those two units, on the registered
 view and the budgets above. The EoC buffer's pop input has 2.1 ns
