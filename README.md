@@ -127,13 +127,13 @@ testbenches.
 | ToT histogram, regions per cycle into a full window | 0.496 (seed 1, 170 regions in 343 cycles, every gap between counts 2 cycles) | one region every two cycles | `make test` (`unit_tot_hist`) |
 | ToT histogram against the C model, all 4,096 counters, `HIST_REGIONS` and `SATURATED` | no mismatch in the 25 `top_hist_` tests of seed 1 (random clusters with the window at 0, in the middle and at 8960, calibration at one and four lanes, ToT off, hit limit, saturation, window edges, read-back drops, clears, resets, link test and lane change in a scan); about 320,000 checks per seed of the unit test | no mismatch | `make test` (`top_hist_*`, `unit_tot_hist`) |
 | `HIST_DATA` read back-to-back (one every 3 cycles), one lane | 1,020 of 4,096 reads dropped and counted in `READBACK_DROPPED`, every block filed by its row and bin, the missing counters read again; 2,843 of 4,096 dropped behind a data backlog | every counter read, none misfiled | `make test` (`top_hist_read_back_to_back`, `top_hist_read_backlog`) |
-| Registers' clock request | leaves flops: the latest input reaching `o_clk_req` arrives at 3.73 ns after sizing (from the status capture's `o_any`, the decoder's read and write and the histogram's strobes), where the OR of nine late status events arrived at 9.72 ns; `sby_regs` +1.069 ns after sizing on `i_addr` to `o_hist_rd` | from flops | `syn/unit_timing.sh sby_regs sby_status_capture` |
-| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 35.5 % of 31,733 flops | none | `make test` (`top_power_high_occ`) |
+| Registers' clock request | leaves flops: the latest input reaching `o_clk_req` arrives at 3.73 ns after sizing (from the status capture's `o_any`, the decoder's read and write and the histogram's strobes), where the OR of nine late status events arrived at 9.72 ns; `sby_regs` +1.069 ns after sizing on `i_addr` to `o_hist_rd` | from flops | `make unit-timing` |
+| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 34.3 % of 33,522 flops | none | `make test` (`top_power_high_occ`) |
 | Link test start and stop on an idle chip, one and four lanes, each test lane of four setups | test-start block presented in S + 2 on every test lane; marker in T + 2 on a lane without a pattern, and in the cycle after the pattern block presented in T + 1 is taken on a test lane (T + 2 to T + 5); the distributor's clock off before the write | S + 2 and T + 1, as the specification states | `make test` (`top_link_start_stop_idle`) |
 | Link pattern blocks checked block by block against the model, codes 1 to 7 on one, two and four lanes with serializer stalls | 2,119, 4,302 and 8,749 blocks, at least 301 per code and lane, no mismatch | no mismatch | `make test` (`top_link_patterns_one_lane`, `_two_lanes`, `_four_lanes`) |
 | Injected bit errors counted against the model | 3 and 2 flips on two lanes, two writes on a held lane merged into one, none outside a test; 7, 6, 6 and 7 flips on four lanes with held serializers | as the model predicts | `make test` (`top_link_inject`, `top_link_inject_held`) |
 | Empty-event latency after a stop while a test lane outside the format is held for 3,431 cycles | 27 cycles | at most 64 | `make test` (`top_link_outside_format`) |
-| Clock-enabled flops during a four-lane PRBS31 test, 1e-6, 1 MHz triggers | 49.1 % of 32,130 flops (81 triggers accepted, 251 refused, because nothing leaves during a test and the stages behind the stopped deal hold data) | none | `make test` (`top_link_power_prbs31`) |
+| Clock-enabled flops during a four-lane PRBS31 test, 1e-6, 1 MHz triggers | 47.4 % of 33,522 flops (81 triggers accepted, 251 refused, because nothing leaves during a test and the stages behind the stopped deal hold data) | none | `make test` (`top_link_power_prbs31`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-6 | tree smaller at all 4 points (40 events with hits per point) | tree never larger | `make test` (`top_tree_vs_plain_low_occ`) |
@@ -260,6 +260,7 @@ The formal checks, with their kind, size and depth:
 | EoC entry ring | `prove` unbounded (k-induction, depth 2): one-hot head, tail at the head plus the count, arrival order in the slots, held count; `prove_view` unbounded (k-induction, depth 2): view a valid prefix from the head, pops in arrival order, a watched entry unchanged from its append to its pop, assuming the invariants of `prove`; `cover` at depth 16; clear and reset in any cycle | full, 12 entries |
 | event builder | `order` bounded at depth 9: regions in ccol and qrow order within an event, events in ITAG order, nothing after a stream end in a beat; `order_clear` the same with clears in any cycle, bounded at depth 9; `once` bounded at depth 9: a chosen entry leaves at most once and before its event ends; `progress` bounded at depth 14: with the output ready and the next event complete, the output is empty at most 2 cycles in a row; `cover` at depth 9 | select with 2 groups |
 | event builder, hit-limit stage | `limit` unbounded (k-induction, depth 3) against a reference with a per-event hit counter: dropped regions, truncation flags, configuration snapshot, handshake, no beat with two streams; `limit_wide` bounded at depth 4 for every 16-bit limit; `limit_cover` at depth 5 | hit limits 0 to 31 in the proof, no clear |
+| ToT histogram | `bmc` bounded at depth 11: for a watched row and bin a `HIST_DATA` read returns the saturating count of the regions counted into it, with clear and reset in any cycle; `control` bounded at depth 24 with the SRAM's read data left free; `cover` at depth 24 | 2 rows, 2-bit counters |
 | event builder, mark stage | `mark` unbounded (k-induction, depth 3): islast, isneighbor and first in ccol against a reference with the previous surviving region, across beats, the retire count and the hit-limit strobe; `mark_cover` at depth 5 | no clear |
 
 Every formal property except the entry ring's arrival-number checks also
@@ -275,7 +276,8 @@ instantiated in the formal harness and in the module's assertion section.
 The lane distributor's checker and the hit-limit and mark checkers live
 under `dv/formal` and are bound into every top-level test (and the builder's
 unit test) by `dv/tb/sby_tb_bind_lane_distributor.sv` and
-`dv/tb/sby_tb_limit_bind.sv`. `doc/microarchitecture.rst` maps each lane
+`dv/tb/sby_tb_limit_bind.sv`. The histogram's checker is bound the same way
+by `dv/tb/sby_tb_bind_tot_hist.sv`. `doc/microarchitecture.rst` maps each lane
 distributor property to its twin.
 
 ## Known issues
@@ -341,7 +343,7 @@ or a weakness found, with its reason. No test is in
 - There is no top-level clock tree and no extracted wire between units.
   `doc/timing.rst` ("Clock skew between units") states the room the budgets
   leave, 0.1 ns of skew between unit clock ports on each connection, and
-  the integrator must balance the tree at the unit clock ports, with a delay
+  the tree must be balanced at the unit clock ports, with a delay
   on the command decoder's ungated branch that matches the gate. No run
   checks this. The composition of the wire margins from the layouts' clock
   insertion delays was dropped with the home-made sign-off scripts, and so
@@ -352,7 +354,7 @@ or a weakness found, with its reason. No test is in
   sign-off) is no longer measured.
 - The minimum delays compose on every connection between units (driver
   hold at least the receiver's input minimum plus 0.1 ns of skew), and
-  `make unit-timing` checks all 88 connections. The block's own inputs
+  `make unit-timing` checks all 123 connections. The block's own inputs
   assume 0.2 ns, so the matrix, the command source and the serializers must
   hold their data 0.3 ns after the edge at our clock port. Nothing checks
   that side, because there is no top-level layout.
@@ -366,7 +368,7 @@ or a weakness found, with its reason. No test is in
 - The EoC buffer's clock request does not read the pop input, which comes
   too late from the event builder for the gate. Its clock therefore runs
   while the entry ring holds entries or rows are stored, even when the
-  builder does not pop. At 1e-3, 35.5 % of flops are clock-enabled.
+  builder does not pop. At 1e-3, 34.3 % of flops are clock-enabled.
 - The lane distributor forces the lanes' power-down from the reset input
   within the cycle, so `o_lane_pd` has a path from `i_rst_n` and a 4.0 ns
   budget.
@@ -438,9 +440,8 @@ or a weakness found, with its reason. No test is in
   column's read can go in the cycle of the current column's last beat, which
   the interface specification ("Column bus") now states. The case leaves the
   free count's rules for the end of a segment unchecked.
-- The meeting tests were mended after a read-through with planted faults on
-  copies: clear_meets now fails when no gap puts the clear in the strobe's
-  cycle, col_error_idle requires the group's branch to be gated before each
+- The meeting tests were mended after planted faults on copies of the RTL:
+  clear_meets now fails when no gap puts the clear in the strobe's cycle, col_error_idle requires the group's branch to be gated before each
   error, sync_cuts reads a register after a cut write, readback_lane_change
   has read-back blocks fall due while markers wait, and format_snapshot has
   a FORMAT write land inside an open stream of six events. That last trial
@@ -480,8 +481,8 @@ or a weakness found, with its reason. No test is in
   ahead of the lanes limits the single-pixel workloads. Which stage was not
   measured. The 90 % target is for random clusters, which reach 98.1 %.
 - `top_readout_pace` runs at the nominal two-cycle column latency with no
-  beat gaps and EOC_WATERMARK 16. Its bound is the planned figure 3 +
-  regions + columns with hits, with 2 cycles of testbench slack.
+  beat gaps and EOC_WATERMARK 16. Its bound is 3 + regions + columns with
+  hits per event and group, with 2 cycles of testbench slack.
 - `top_clear_busy_units` and its cover points read internal handshakes of
   `sby_top`, so they do not run on the netlist. A unit counts as busy when
   its valid is high, a probe is owed, a read is open or a framer is not
