@@ -372,6 +372,5 @@ file.
      - low
      - The budget gives 27 macros and about 2.5 mm^2, under the one macro
        name (``RM_IHPSG13_1P_256x64_c2_bm_bist``).
-     - ``make synth`` macro count and area in the README, once it is run
-       with the histogram (its figures there, 24 macros and 2.24 mm^2, are
-       from the RTL before the histogram)
+     - ``make synth``: 27 macros and 2.52 mm^2 of SRAM, all of
+       ``RM_IHPSG13_1P_256x64_c2_bm_bist``

@@ -149,10 +149,10 @@ testbenches.
 | Planted faults | 47 of 49 killed (29 rows of the first draw, 10 over the link test lines and 10 over the histogram, the registers' new lines, the status capture and the top's fork); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 35 of 35 tasks pass (10 unbounded proofs, 13 bounded at depth 4 to 24, 12 covers), the histogram's three tasks among them | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 40.9 minutes on the 8 cores beside layouts holding seven to eight threads (lint 6 s, elab 5 s, test 1,145 s, mutants 1,173 s, formal 114 s, coverage 12 s); 235 passed, 0 failed. Not timed on a free machine with the current set of 235 checks; the earlier set of 194 took 26.6 minutes beside three layouts of 3 threads each | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
-| Whole block: cells, flops, area | 239,976 cells, 28,604 flops, 5.98 mm^2 with 2.24 mm^2 of SRAM (24 macros) | none | `make synth` |
-| Event builder and the eight EoC buffers (without SRAM) | 133,876 cells (23,494 and 110,382), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (23,741 buffers), before placement | +3.58 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.08 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
-| Triplicated flops left after synthesis | 1,800 = 3 x 600 protected bits (the link test registers add 19) | 3 per bit | `make synth` |
+| Whole block: cells, flops, area | 250,542 cells, 29,996 flops, 6.45 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
+| Event builder and the eight EoC buffers (without SRAM) | 133,311 cells (23,602 and 109,709), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (24,653 buffers), before placement | +3.77 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.40 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
+| Triplicated flops left after synthesis | 1,881 = 3 x 627 protected bits (the histogram's ENABLE, HIST_FIRST and HIST_ADDR add 27) | 3 per bit | `make synth` |
 | Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 16 of 16 units, from +0.236 ns (event builder, view to pop, met by the buffering alone) and +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.40 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The ToT histogram shows +1.71 ns (to its ready output) and the registers +1.07 ns (address to the histogram read strobe). Before sizing, with the reset cut, the event builder shows -0.251 ns and the EoC buffer +0.161 ns on the same paths, and the other 14 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 54, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake among them) | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 123 connections, 119 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
@@ -164,20 +164,22 @@ The cells per unit of the last `make synth` (typical-library areas) are:
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
-| EoC buffer (without its SRAM) | 8 | 110,382 | 46.0 % | 16,472 | 1,872,125 |
-| stream assembler | 1 | 39,323 | 16.4 % | 2,272 | 507,532 |
-| event builder | 1 | 23,494 | 9.8 % | 1,536 | 284,587 |
-| column sequencer | 8 | 20,777 | 8.7 % | 1,712 | 294,813 |
-| trigger manager | 1 | 12,095 | 5.0 % | 1,594 | 220,482 |
-| skid buffer | 4 | 9,404 | 3.9 % | 2,306 | 189,247 |
-| lane framer (with its pattern generator) | 4 | 7,895 | 3.3 % | 812 | 116,667 |
-| ToT packer | 1 | 5,661 | 2.4 % | 549 | 83,937 |
-| hit-map encoder | 1 | 5,097 | 2.1 % | 593 | 79,985 |
-| registers | 1 | 3,608 | 1.5 % | 467 | 55,772 |
-| lane distributor | 1 | 1,412 | 0.6 % | 182 | 22,295 |
+| EoC buffer (without its SRAM) | 8 | 109,709 | 43.8 % | 16,472 | 1,876,813 |
+| stream assembler | 1 | 39,070 | 15.6 % | 2,272 | 505,766 |
+| event builder | 1 | 23,602 | 9.4 % | 1,536 | 287,551 |
+| column sequencer | 8 | 21,110 | 8.4 % | 1,712 | 302,897 |
+| trigger manager | 1 | 12,107 | 4.8 % | 1,594 | 220,657 |
+| ToT histogram (without its SRAM) | 1 | 10,012 | 4.0 % | 1,231 | 159,895 |
+| skid buffer | 4 | 9,404 | 3.8 % | 2,306 | 189,247 |
+| lane framer (with its pattern generator) | 4 | 7,900 | 3.2 % | 812 | 116,776 |
+| ToT packer | 1 | 5,744 | 2.3 % | 549 | 83,803 |
+| hit-map encoder | 1 | 5,125 | 2.0 % | 593 | 80,016 |
+| registers | 1 | 4,231 | 1.7 % | 504 | 64,203 |
+| lane distributor | 1 | 1,503 | 0.6 % | 230 | 26,411 |
 | block splitter | 1 | 533 | 0.2 % | 72 | 8,265 |
 | command decoder | 1 | 203 | 0.1 % | 37 | 3,638 |
-| power controller | 1 | 86 | 0.0 % | 0 | 1,368 |
+| status capture | 1 | 188 | 0.1 % | 76 | 4,870 |
+| power controller | 1 | 89 | 0.0 % | 0 | 1,417 |
 
 The EoC buffers now hold most of the cells. Each keeps the 12 entries that
 the builder reads in a ring with four 12:1 view muxes, where the builder
@@ -309,13 +311,6 @@ or a weakness found, with its reason. No test is in
   first, and the cores were held by the layouts. Their figures in the table
   are those of the RTL before the registered EoC view, the link test and
   the ToT histogram.
-- `make synth` and `make unit-timing` of the whole unit list were not run
-  on the current RTL, because the layouts held seven threads for the whole
-  run. Their figures in the table are those of the RTL before the ToT
-  histogram and the status capture. `syn/unit_timing.sh` was run for the
-  units that changed (registers, status capture, skid buffer, lane
-  distributor, power controller and the histogram), with the figures given
-  in the table and in `doc/microarchitecture.rst`.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
   In `make unit-timing` it shows -0.251 ns on the ABC netlist and +0.236 ns
@@ -334,9 +329,9 @@ or a weakness found, with its reason. No test is in
   order must be carried into the SDC by hand, and no check ties the two.
 - Whole-block timing is before placement, with zero wire length and an
   ideal clock (no clock tree, no gating-cell delay), so placement will use
-  part of the +3.58 ns. The figure `make synth` prints before buffering is
+  part of the +3.77 ns. The figure `make synth` prints before buffering is
   not a timing result. The cell count depends on how ABC is split (535,256
-  cells flat for an earlier RTL, 239,976 one unit at a time).
+  cells flat for an earlier RTL, 250,542 one unit at a time).
 - Unit timing is before placement, without wire load or clock latency. It
   times the reset input only after sizing, when the reset is buffered. In
   layout a unit's own clock latency counts against its outputs.
