@@ -45,6 +45,13 @@ ifeq ($(SBY_UNIT),eoc_buffer)
 export HOLD_SLACK_MARGIN = 0.45
 endif
 
+# The ToT histogram's SRAM data pins lost 0.27 ns of hold slack the same way
+# (-0.07 ns at the slow corner from a repair at 0.2 ns), so its repair aims
+# 0.4 ns above each check.
+ifeq ($(SBY_UNIT),tot_hist)
+export HOLD_SLACK_MARGIN = 0.4
+endif
+
 # Every input of the status capture goes straight to a flop, so each one
 # needs hold delay behind its 0.2 ns minimum. At 0.2 ns the repair reached
 # the flow's cap of buffers (RSZ-0060, 101 inserted) at +0.107 ns, so the
