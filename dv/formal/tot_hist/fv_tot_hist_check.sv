@@ -2,8 +2,11 @@
 module fv_tot_hist_check
   import sby_pkg::*;
 #(
-    parameter int unsigned ROWS  = HIST_ROWS,
-    parameter int unsigned CNT_W = HIST_CNT_W
+    parameter int unsigned ROWS = HIST_ROWS,
+    parameter int unsigned CNT_W = HIST_CNT_W,
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1,
+    localparam int unsigned QUEUE_DEPTH = 2,
+    localparam int unsigned REGION_BITS = ROW_W + HITMAP_W + TOTS_W  // row, hitmap, ToT
 ) (
     input logic                       i_clk,
     input logic                       i_rst_n,
@@ -24,7 +27,27 @@ module fv_tot_hist_check
     input logic                       i_clk_req,
     // WATCHED COUNTER
     input logic      [HIST_ROW_W-1:0] i_watch_row,   // held constant, below ROWS
-    input logic      [HIST_BIN_W-1:0] i_watch_bin    // held constant
+    input logic      [HIST_BIN_W-1:0] i_watch_bin,   // held constant
+
+    // UNIT STATE
+    input logic [QUEUE_DEPTH-1:0][BEAT_SLOTS-1:0][REGION_BITS-1:0] i_queue_region,
+    input logic [QUEUE_DEPTH-1:0][BEAT_SLOTS-1:0] i_queue_pending,
+    input logic i_queue_head,
+    input logic [1:0] i_queue_count,
+    input logic i_read_flight,
+    input logic i_add_valid,
+    input logic [ROW_W-1:0] i_add_row,
+    input logic [HIST_BINS-1:0][HIST_INC_W-1:0] i_add_inc,
+    input logic [HIST_BINS-1:0][CNT_W-1:0] i_sram_counts,  // macro output
+    input logic [HIST_BINS-1:0][CNT_W-1:0] i_read_counts,
+    input logic i_write_pending,
+    input logic i_last_valid,
+    input logic [ROW_W-1:0] i_last_row,
+    input logic [HIST_BINS-1:0][CNT_W-1:0] i_last_counts,
+    input logic i_walk,
+    input logic [ROW_W-1:0] i_walk_row,
+    input logic i_clear_pending,
+    input logic [CNT_W-1:0] i_array_count  // watched counter in the SRAM array
 );
 
   localparam int unsigned BEATS = 4;  // two held and two with adds in flight
@@ -33,6 +56,15 @@ module fv_tot_hist_check
   localparam int unsigned WALK_W = $clog2(ROWS + 1);
   localparam int unsigned SUM_W = ((CNT_W > HIST_INC_W) ? CNT_W : HIST_INC_W) + 1;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
+
+  function automatic logic [HIST_INC_W-1:0] bin_hits(input logic [HITMAP_W-1:0] hitmap,
+                                                     input logic [TOTS_W-1:0] tot,
+                                                     input logic [HIST_BIN_W-1:0] bin);
+    bin_hits = '0;
+    for (int p = 0; p < HITMAP_W; p++) begin
+      bin_hits += HIST_INC_W'(hitmap[p] && tot[TOT_W*p+:TOT_W] == bin);
+    end
+  endfunction
 
   // REGIONS OF THE OFFERED BEAT
   // Each in-window region takes a place in the pending list, with what it
@@ -54,12 +86,7 @@ module fv_tot_hist_check
     assign offset = number - i_first;
     assign in_window[s] = present[s] && number >= i_first && offset < REGION_W'(ROWS);
 
-    always_comb begin
-      hits = '0;
-      for (int p = 0; p < HITMAP_W; p++) begin
-        hits += HIST_INC_W'(slot.hitmap[p] && slot.tot[TOT_W*p+:TOT_W] == i_watch_bin);
-      end
-    end
+    assign hits = bin_hits(slot.hitmap, slot.tot, i_watch_bin);
 
     assign slot_inc[s] = (in_window[s] && offset == REGION_W'(i_watch_row)) ? hits : '0;
 
@@ -166,6 +193,98 @@ module fv_tot_hist_check
   assign sum = SUM_W'(shadow_r) + SUM_W'(head_inc);
   assign reaches_max = sum >= SUM_W'(CNT_MAX);
   assign watched_pop = pop && head_inc != '0;
+
+  // UNIT STATE AGAINST THE PENDING LIST
+  // The oldest owed regions have left the unit's queue, one behind o_count
+  // and one in the SRAM read or the add. Dropping them from the list must
+  // leave the queue, beat by beat, with the same increments.
+  typedef struct packed {
+    logic [BEATS_W-1:0] beats;
+    logic [BEATS-1:0][BEAT_SLOTS-1:0] owed;
+    logic [BEATS-1:0][BEAT_SLOTS-1:0][HIST_INC_W-1:0] inc;
+  } list_t;
+
+  function automatic logic [BEAT_SLOTS-1:0] oldest_slot(input list_t list);
+    oldest_slot = list.owed[0] & ~(list.owed[0] - BEAT_SLOTS'(1));
+  endfunction
+
+  function automatic logic [HIST_INC_W-1:0] oldest_inc(input list_t list);
+    logic [BEAT_SLOTS-1:0] oldest;
+    oldest = oldest_slot(list);
+    oldest_inc = '0;
+    for (int s = 0; s < BEAT_SLOTS; s++) begin
+      if (oldest[s]) begin
+        oldest_inc = list.inc[0][s];
+      end
+    end
+  endfunction
+
+  function automatic list_t drop_oldest(input list_t list);
+    drop_oldest = list;
+    drop_oldest.owed[0] = list.owed[0] & ~oldest_slot(list);
+    if (drop_oldest.owed[0] == '0 && list.beats != '0) begin
+      for (int b = 0; b < BEATS - 1; b++) begin
+        drop_oldest.owed[b] = list.owed[b+1];
+        drop_oldest.inc[b]  = list.inc[b+1];
+      end
+      drop_oldest.owed[BEATS-1] = '0;
+      drop_oldest.beats = list.beats - BEATS_W'(1);
+    end
+  endfunction
+
+  logic [1:0] staged;
+  list_t owed_list;
+  list_t after_one;
+  list_t after_two;
+  list_t rest;  // the queue's share
+  logic [HIST_INC_W-1:0] stage_list_inc;  // of the region in the read or the add
+  logic [QUEUE_DEPTH-1:0][BEAT_SLOTS-1:0] queue_owed;  // from the head
+  logic [QUEUE_DEPTH-1:0][BEAT_SLOTS-1:0][HIST_INC_W-1:0] queue_inc;
+  logic [CNT_W-1:0] shadow_counted;  // with this cycle's count
+  logic [CNT_W-1:0] unit_value;
+  logic last_watched;
+  logic add_watched;
+  logic [HIST_INC_W-1:0] add_inc;
+  logic row_cleared;
+
+  assign staged = 2'(i_count) + 2'(i_read_flight || i_add_valid);
+  assign owed_list = {beats_r, owed_r, inc_r};
+  assign after_one = drop_oldest(owed_list);
+  assign after_two = drop_oldest(after_one);
+  assign stage_list_inc = i_count ? oldest_inc(after_one) : oldest_inc(owed_list);
+
+  always_comb begin
+    case (staged)
+      2'd0: rest = owed_list;
+      2'd1: rest = after_one;
+      default: rest = after_two;
+    endcase
+  end
+
+  // The queue has two entries, so the second is the one after the head.
+  for (genvar q = 0; q < QUEUE_DEPTH; q++) begin : g_queue
+    logic entry;
+
+    assign entry = i_queue_head ^ 1'(q);
+    assign queue_owed[q] = i_queue_pending[entry];
+
+    for (genvar s = 0; s < BEAT_SLOTS; s++) begin : g_slot
+      logic [REGION_BITS-1:0] region;
+      logic [ HIST_INC_W-1:0] hits;
+
+      assign region = i_queue_region[entry][s];
+      assign hits = bin_hits(region[TOTS_W+:HITMAP_W], region[TOTS_W-1:0], i_watch_bin);
+      assign queue_inc[q][s] =
+          (HIST_ROW_W'(region[REGION_BITS-1-:ROW_W]) == i_watch_row) ? hits : '0;
+    end
+  end
+
+  assign shadow_counted = pop ? (reaches_max ? CNT_MAX : sum[CNT_W-1:0]) : shadow_r;
+  assign last_watched = i_last_valid && HIST_ROW_W'(i_last_row) == i_watch_row;
+  assign add_watched = HIST_ROW_W'(i_add_row) == i_watch_row;
+  assign add_inc = add_watched ? i_add_inc[i_watch_bin] : '0;
+  assign unit_value = last_watched ? i_last_counts[i_watch_bin] : i_array_count;
+  assign row_cleared = !i_walk || HIST_ROW_W'(i_walk_row) > i_watch_row;
 
   // READS
   logic read_watch;
@@ -277,6 +396,70 @@ module fv_tot_hist_check
   assign clk_req_ok = i_clk_req || !(i_clear || i_rd || count_r != '0 || walking ||
       clear_wait_r || i_count || i_saturated || i_walk_start);
 
+  // INVARIANTS
+  // These tie the unit's state to the checker's, so that the checks above
+  // can be proved by induction.
+  logic list_ok;
+  logic unit_list_ok;
+  logic stages_ok;
+  logic unit_walk_ok;
+  logic unit_ready_ok;
+  logic unit_busy_ok;
+  logic walk_state_ok;
+  logic queue_inc_ok;
+  logic stage_inc_ok;
+  logic value_ok;
+  logic written_ok;
+  logic read_data_ok;
+  logic [PENDING_W-1:0] owed_total;
+
+  always_comb begin
+    owed_total = '0;
+    list_ok = beats_r <= BEATS_W'(BEATS);
+    for (int b = 0; b < BEATS; b++) begin
+      list_ok &= (BEATS_W'(b) < beats_r) == (owed_r[b] != '0);
+      for (int s = 0; s < BEAT_SLOTS; s++) begin
+        owed_total += PENDING_W'(owed_r[b][s]);
+      end
+    end
+    list_ok &= owed_total == count_r;
+  end
+
+  always_comb begin
+    unit_list_ok = count_r >= PENDING_W'(staged) && rest.beats == BEATS_W'(i_queue_count);
+    queue_inc_ok = 1'b1;
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      if (2'(q) < i_queue_count) begin
+        unit_list_ok &= rest.owed[q] == queue_owed[q];
+        for (int s = 0; s < BEAT_SLOTS; s++) begin
+          queue_inc_ok &= !queue_owed[q][s] || rest.inc[q][s] == queue_inc[q][s];
+        end
+      end
+    end
+  end
+
+  assign stages_ok = !(i_read_flight && i_add_valid) && !(i_count && i_add_valid) &&
+      (!i_write_pending || i_last_valid) && i_queue_count <= 2'(QUEUE_DEPTH);
+  assign unit_walk_ok = (!i_walk || (i_queue_count == '0 && !i_read_flight && !i_add_valid &&
+      !i_write_pending && !i_last_valid && !i_clear_pending && !i_count)) &&
+      (i_walk || i_walk_row == '0) && (!i_walk_start || (i_walk && i_walk_row == '0));
+  assign unit_ready_ok = i_ready == (!i_walk && !i_clear_pending &&
+      i_queue_count < 2'(QUEUE_DEPTH));
+  assign unit_busy_ok = i_busy == (i_queue_count != '0 || i_read_flight || i_add_valid ||
+      i_walk || i_clear_pending);
+  assign walk_state_ok = walking == i_walk && clear_wait_r == (i_clear_pending || i_walk_start) &&
+      walk_left_r == ((i_walk && !i_walk_start) ? WALK_W'(ROWS) - WALK_W'(i_walk_row) : '0) &&
+      (!i_walk || i_walk_start || shadow_r == '0);
+
+  // Counter values
+  assign stage_inc_ok = !(i_read_flight || i_add_valid) || stage_list_inc == add_inc;
+  assign value_ok = !row_cleared || unit_value == shadow_counted;
+  assign written_ok = !last_watched || i_write_pending ||
+      i_array_count == i_last_counts[i_watch_bin];
+  assign read_data_ok = !add_watched || last_watched ||
+      ((!i_read_flight || i_sram_counts[i_watch_bin] == i_array_count) &&
+       (!i_add_valid || i_read_counts[i_watch_bin] == i_array_count));
+
   // PROPERTIES
 `ifdef FORMAL
   logic live_r = 1'b0;
@@ -329,6 +512,38 @@ module fv_tot_hist_check
   a_saturated :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || saturated_ok);
 `endif
+
+  // The invariants are asserted only in the prove task, which proves them.
+  // With them the bmc task ran about twenty times longer.
+`ifdef FV_INVARIANTS
+  a_list_shape :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || list_ok);
+  a_unit_list :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || unit_list_ok);
+  a_unit_stages :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || stages_ok);
+  a_unit_walk :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || unit_walk_ok);
+  a_unit_ready :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || unit_ready_ok);
+  a_unit_busy :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || unit_busy_ok);
+  a_walk_state :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || walk_state_ok);
+`ifndef FV_CONTROL
+  a_queue_increments :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || queue_inc_ok);
+  a_stage_increment :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || stage_inc_ok);
+  a_unit_value :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || value_ok);
+  a_unit_written :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || written_ok);
+  a_read_data :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || read_data_ok);
+`endif
+`endif
+
   c_read_counted :
   cover property (@(posedge i_clk) live_r && i_rst_n && read_watch && !walking && watched_pop);
   c_read_counted_two :
@@ -386,6 +601,30 @@ module fv_tot_hist_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_ok);
   a_clock_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clk_req_ok);
+  a_list_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_ok);
+  a_unit_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_list_ok);
+  a_unit_stages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stages_ok);
+  a_unit_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_walk_ok);
+  a_unit_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_ready_ok);
+  a_unit_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_busy_ok);
+  a_walk_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_state_ok);
+  a_queue_increments :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_inc_ok);
+  a_stage_increment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_inc_ok);
+  a_unit_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) value_ok);
+  a_unit_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) written_ok);
+  a_read_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_data_ok);
 
   c_read_counted :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) read_watch && !walking && watched_pop);

@@ -2,6 +2,7 @@
 bmc
 control
 cover
+prove
 
 [options]
 # Bounded, at ROWS 2 and CNT_W 2. Reset and its walk take the first three
@@ -14,16 +15,24 @@ control: mode bmc
 control: depth 24
 cover: mode cover
 cover: depth 24
+# Unbounded. The prove task adds the checker's invariants and proves every
+# property by induction. The clocked checks take effect one step late, so
+# the induction needs depth 2. Only bitwuzla finishes, as yices and
+# boolector did not in ten minutes.
+prove: mode prove
+prove: depth 2
 
 [engines]
 bmc: smtbmc bitwuzla
 control: smtbmc bitwuzla
 cover: smtbmc yices
+prove: smtbmc bitwuzla
 
 [script]
 bmc: read_slang -D SYNTHESIS -D FORMAL -G ROWS=2 -G CNT_W=2 sby_pkg.sv sby_sram_1p.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sby_tot_hist.sv fv_tot_hist_check.sv fv_tot_hist.sv --top fv_tot_hist
 control: read_slang -D SYNTHESIS -D FORMAL -D FV_CONTROL -G ROWS=2 -G CNT_W=2 sby_pkg.sv sby_sram_1p.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sby_tot_hist.sv fv_tot_hist_check.sv fv_tot_hist.sv --top fv_tot_hist
 cover: read_slang -D SYNTHESIS -D FORMAL -G ROWS=2 -G CNT_W=2 sby_pkg.sv sby_sram_1p.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sby_tot_hist.sv fv_tot_hist_check.sv fv_tot_hist.sv --top fv_tot_hist
+prove: read_slang -D SYNTHESIS -D FORMAL -D FV_INVARIANTS -G ROWS=2 -G CNT_W=2 sby_pkg.sv sby_sram_1p.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sby_tot_hist.sv fv_tot_hist_check.sv fv_tot_hist.sv --top fv_tot_hist
 prep -top fv_tot_hist
 # The control properties do not read the counters, so the SRAM's read data
 # is left free there.
