@@ -1295,3 +1295,9 @@ after reset, window changes on every beat, and random traffic. Seeds 1 to 3
 each make about 320,000 checks. It measures 0.496 regions per cycle into a
 full window, against the specified one region every two cycles.
 
+The checker bound into every top-level test also asserts, at full size, the
+twelve invariants of the histogram's formal proof on the unit's registers
+and on the SRAM word of row 0. In ``top_hist_random_middle`` no region falls
+into row 0, bin 0, so there the counter value invariants see only a zero
+counter.
+

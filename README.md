@@ -147,7 +147,7 @@ testbenches.
 | Line and branch coverage of the RTL (Verilator's points) | 99.8 % (410 of 411 lines, 511 of 512 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
 | Test plan cover points | 466 of 466 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 47 of 49 killed (29 rows of the first draw, 10 over the link test lines and 10 over the histogram, the registers' new lines, the status capture and the top's fork); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
-| Formal checks | 35 of 35 tasks pass (10 unbounded proofs, 13 bounded at depth 4 to 24, 12 covers), the histogram's three tasks among them | all pass | `make formal` |
+| Formal checks | 36 of 36 tasks pass (11 unbounded proofs, 13 bounded at depth 4 to 24, 12 covers), the histogram's four tasks among them, one of them unbounded | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 40.9 minutes on the 8 cores beside layouts holding seven to eight threads (lint 6 s, elab 5 s, test 1,145 s, mutants 1,173 s, formal 114 s, coverage 12 s); 235 passed, 0 failed. Not timed on a free machine with the current set of 235 checks; the earlier set of 194 took 26.6 minutes beside three layouts of 3 threads each | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 250,542 cells, 29,996 flops, 6.45 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 133,311 cells (23,602 and 109,709), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
@@ -262,7 +262,7 @@ The formal checks, with their kind, size and depth:
 | EoC entry ring | `prove` unbounded (k-induction, depth 2): one-hot head, tail at the head plus the count, arrival order in the slots, held count; `prove_view` unbounded (k-induction, depth 2): view a valid prefix from the head, pops in arrival order, a watched entry unchanged from its append to its pop, assuming the invariants of `prove`; `cover` at depth 16; clear and reset in any cycle | full, 12 entries |
 | event builder | `order` bounded at depth 9: regions in ccol and qrow order within an event, events in ITAG order, nothing after a stream end in a beat; `order_clear` the same with clears in any cycle, bounded at depth 9; `once` bounded at depth 9: a chosen entry leaves at most once and before its event ends; `progress` bounded at depth 14: with the output ready and the next event complete, the output is empty at most 2 cycles in a row; `cover` at depth 9 | select with 2 groups |
 | event builder, hit-limit stage | `limit` unbounded (k-induction, depth 3) against a reference with a per-event hit counter: dropped regions, truncation flags, configuration snapshot, handshake, no beat with two streams; `limit_wide` bounded at depth 4 for every 16-bit limit; `limit_cover` at depth 5 | hit limits 0 to 31 in the proof, no clear |
-| ToT histogram | `bmc` bounded at depth 11: for a watched row and bin a `HIST_DATA` read returns the saturating count of the regions counted into it, with clear and reset in any cycle; `control` bounded at depth 24 with the SRAM's read data left free; `cover` at depth 24 | 2 rows, 2-bit counters |
+| ToT histogram | `prove` unbounded (k-induction, depth 2) with twelve invariants on the unit's registers; `bmc` bounded at depth 11: for a watched row and bin a `HIST_DATA` read returns the saturating count of the regions counted into it, with clear and reset in any cycle; `control` bounded at depth 24 with the SRAM's read data left free; `cover` at depth 24 | 2 rows, 2-bit counters |
 | event builder, mark stage | `mark` unbounded (k-induction, depth 3): islast, isneighbor and first in ccol against a reference with the previous surviving region, across beats, the retire count and the hit-limit strobe; `mark_cover` at depth 5 | no clear |
 
 Every formal property except the entry ring's arrival-number checks also
@@ -502,12 +502,12 @@ or a weakness found, with its reason. No test is in
   is not available".
 - Later work from the requirements is not built: a self-triggered mode, the
   aggregation input, parity on the EoC buffers and a fine-time field.
-- The histogram's formal checks are bounded only, at 2 rows and 2-bit
-  counters: every property to depth 11 (two counted regions and their
-  reads), the control properties to depth 24 with the SRAM data free. An
-  unbounded pdr run did not converge in 15 minutes. `o_saturated` is checked
-  to come with its count and with a saturation of the watched counter, not
-  to stay low otherwise.
+- The histogram's formal checks run at 2 rows and 2-bit counters. The
+  unbounded proof rests on twelve invariants that name the unit's registers,
+  so a rename must be carried into the harness and the bind. In simulation
+  the bound checker watches row 0, bin 0, which some tests never count into.
+  `o_saturated` is checked to come with its count and with a saturation of
+  the watched counter, not to stay low otherwise.
 - Most histogram meeting tests read the builder's output handshake in
   `sby_top` to know the cycle in which a region was handed on, so they fail
   on the netlist by design. Only `top_hist_regs` and
