@@ -145,7 +145,8 @@ Features and tests
        ``top_hist_lane_change``, ``top_hist_reset_mid_walk``,
        ``top_hist_reset_mid_scan``, ``top_hist_disabled_no_hold``,
        ``top_hist_read_during_walk``, ``top_hist_read_pipeline_exact``,
-       ``top_regs``
+       ``top_hist_write_sweep``, ``top_hist_read_drops_scan``,
+       ``top_hist_reset_first_write``, ``top_regs``
      - ``hist_cases_cg``, ``hist_control_cg``, ``hist_readbacks_cg``,
        ``register_access_cg``, ``register_clamps_cg``
    * - ToT histogram counts against the model: random clusters with the
@@ -803,6 +804,42 @@ strobe or in the 256 cycles after a reset.
        with n the ``HIST_REGIONS`` read sampling in r + 1; in the workload
        each ``HIST_DATA`` value is the R count of a number of regions
        between the ``HIST_REGIONS`` reads around it, and never falls
+   * - ``top_hist_write_sweep``
+     - the events of the sweep above (ten regions, then three of R), with
+       one command per trial placed so that it samples or is first held in
+       cycle s, for every s from 18 cycles after the first trigger until
+       four offsets in a row find every region counted: a ``HIST_REGIONS``
+       read, a ``HIST_REGIONS`` write, ENABLE cleared, a ``HIST_FIRST``
+       write that leaves four regions outside the new window, and a
+       ``CLEAR``
+     - with R(s) the read's value and T = 13, ``HIST_REGIONS`` reads T -
+       R(s) after the write, the regions handed on before s after ENABLE is
+       cleared, those of each window after the ``HIST_FIRST`` write, and
+       those handed on after s after the ``CLEAR``; no beat in the 256
+       cycles after the strobe; at least one write on an increment, one
+       ENABLE fall and one ``CLEAR`` with regions taken and not yet counted;
+       rows 5 to 100 as the C model gives them before every ``CLEAR``, and
+       the whole histogram at the end
+   * - ``top_hist_read_drops_scan``
+     - one lane, a dense scan in ccol 10 behind a data backlog, and six
+       ``HIST_DATA`` reads after each of 30 triggers, all sampling while the
+       builder hands on
+     - some reads dropped; the blocks name consecutive counters from the
+       written ``HIST_ADDR``, ``READBACK_DROPPED`` counts the rest and
+       ``HIST_ADDR`` ends at the first counter not returned; no value above
+       the final count; the histogram as the model of the hand-ons, the C
+       model and the decoded streams give it
+   * - ``top_hist_reset_first_write``
+     - a reset of one cycle while the builder hands on, then sync and a
+       ``CLEAR`` with ENABLE as the first command, a ``HIST_FIRST`` write,
+       two reads and dense triggers at once; a reset of three cycles in the
+       walk of a clear, then a ``HIST_ADDR`` write, a ``HIST_DATA`` read, a
+       ``HIST_FIRST`` write and ENABLE as the first commands
+     - ``BUSY`` and the written values read back; the ``HIST_DATA`` read
+       returns 0 for the written row and bin and steps ``HIST_ADDR``; the
+       first beat handed on in exactly e + 256, with e the first cycle
+       after reset, so the ``CLEAR`` in the walk adds nothing; the histogram
+       as the C model and the decoded streams give it
 
 The sweep of ``top_hist_read_pipeline_exact`` pins the inclusion rule to the
 cycle: a read that missed a region counted in its sampling cycle, or took
@@ -816,6 +853,17 @@ see the cycle in which a region is counted, only that cycle as
 two ``HIST_REGIONS`` reads three and six cycles away, so there it shows that
 a read never holds part of a region, never loses or repeats one, and lags
 the count by at most those cycles.
+
+``top_hist_write_sweep`` relies on the same repetition, because R(s) comes
+from another trial than the write it checks. The hand-ons of a read or a
+``HIST_REGIONS`` trial must repeat the first trial's in full, and those of
+the other trials up to s. A write held in s loses an increment at the edge
+that ends s - 1, which R(s) still holds, so T - R(s) is exact. The other
+three commands are checked against the hand-ons of their own trial, and the
+C model is given the regions that each rule counts, including those of
+trials that were run again. A trial ends only once all 13 regions have been
+handed on, because ``BUSY`` is low between the end of a walk and the first
+beat after it.
 
 The split that ``top_hist_first_mid_scan`` finds at the ports is a range,
 because regions outside both windows, or with the same counts in both, can

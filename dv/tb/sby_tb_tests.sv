@@ -1140,10 +1140,11 @@ module sby_tb_tests (
         "DISTRIB",
         "FRAMER",
         "TRIG_TABLE",
-        "REGS"
+        "REGS",
+        "HIST"
     };
-    int group_first[] = '{0, 8, 16, 17, 18, 19, 20, 21, 25, 26};
-    int group_size[] = '{8, 8, 1, 1, 1, 1, 1, 4, 1, 1};
+    int group_first[] = '{0, 8, 16, 17, 18, 19, 20, 21, 25, 26, sby_pkg::BR_HIST};
+    int group_size[] = '{8, 8, 1, 1, 1, 1, 1, 4, 1, 1, 1};
     longint table_total = longint'(SBY_FREE_FLOPS);
     real enabled = 0.0;
     real group_enabled;
@@ -2359,6 +2360,7 @@ module sby_tb_tests (
   `include "sby_tb_hist.svh"
   `include "sby_tb_tests_hist.svh"
   `include "sby_tb_tests_hist_meet.svh"
+  `include "sby_tb_tests_hist_more.svh"
 
   // MAIN
   initial begin
@@ -2424,6 +2426,7 @@ module sby_tb_tests (
         if (!found) run_link_test(test_name, found);
         if (!found) run_hist_test(test_name, found);
         if (!found) run_hist_meet_test(test_name, found);
+        if (!found) run_hist_more_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase

@@ -541,17 +541,6 @@
     int dropped;
     hist_start_scan(4480);
     power_measure(1e-6, 0, 1'b0);
-    if ($size(SBY_BRANCH_FLOPS) > sby_pkg::BR_HIST)
-      $display(
-          "  %-10s %6.2f %% of all flops (%5d flops, enabled %5.1f %% of the time)",
-          "HIST",
-          100.0 * real'(branch_on_cycles[sby_pkg::BR_HIST]) *
-                   real'(SBY_BRANCH_FLOPS[sby_pkg::BR_HIST]) /
-                   (real'(power_cycles) * real'(SBY_TOTAL_FLOPS)),
-          SBY_BRANCH_FLOPS[sby_pkg::BR_HIST],
-          100.0 * real'(branch_on_cycles[sby_pkg::BR_HIST]) / real'(power_cycles)
-      );
-    else $display("  the flop table has no HIST branch");
     hist_scan_end(4, "power scan", counts, dropped);
 
     // power_measure has closed the event checks, so only the reads are left
