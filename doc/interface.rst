@@ -594,7 +594,10 @@ counted, while a walk is in progress, and while a clear waits for its walk.
 Software ends a scan by clearing ``ENABLE`` and reading ``HIST_STATUS``
 until ``BUSY`` is low. A ``HIST_STATUS`` read that finds ``BUSY`` low was
 sampled after every region taken before the ``ENABLE`` write was applied had
-been counted, so every later ``HIST_DATA`` read includes all of them.
+been counted, so every later ``HIST_DATA`` read includes all of them. With
+``ENABLE`` set, ``BUSY`` low says nothing about beats that the builder has
+not yet handed on, for example the beats held back during a clear's walk,
+so ``BUSY`` marks the end of a scan only once ``ENABLE`` is clear.
 
 Clear. A write of ``HIST_CTRL`` with ``CLEAR`` set clears the histogram.
 ``CLEAR`` is an action and reads as 0. The clear strobe is given in the
