@@ -1258,6 +1258,16 @@
     histogram_after_finish(counts, first_event, DENSE_FIRST, "link tests during a scan");
   endtask
 
+  task automatic histogram_wait_markers(int count, string what);
+    longint start = cycle;
+    while (reasm.markers_seen < count) begin
+      @(negedge i_clk);
+      if (cycle - start > 20_000)
+        tb_fail($sformatf("%0d lane-count changes seen, %s never reached the lanes",
+                          reasm.markers_seen, what));
+    end
+  endtask
+
   task automatic test_hist_lane_change();
     histogram_counts_t counts;
     int first_event;
@@ -1274,6 +1284,11 @@
     wait_cycles(200);
     hold_lanes(0);
     histogram_dense_triggers(10, 3, 6);
+
+    // The held write takes effect only with a stream admitted while LANES
+    // holds it. Wait for its markers, because a stream admitted a few cycles
+    // later would skip it and the test would see two changes instead of three.
+    histogram_wait_markers(2, "the write made with the serializers held");
     reg_write(ADDR_LANES, 1);
     histogram_dense_triggers(10, 3, 6);
     histogram_scan_end(counts, "lane-count changes during a scan");
