@@ -125,7 +125,7 @@ testbenches.
 | Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE set | 3.53 % of 33,522 flops (the histogram's branch on 1.2 % of the time) | reported | `make test` (`top_hist_power_enabled`) |
 | Payload utilization, four lanes, histogram ENABLE set | 98.3 % plain and 97.8 % binary tree at 1e-3 random clusters with the window at region 0; 64.2 % with the calibration workload (256 regions of the window in every event), where the histogram's one region every two cycles holds the readout to 0.500 regions of the window per cycle | reported | `make test` (`top_hist_utilization_enabled`) |
 | ToT histogram, regions per cycle into a full window | 0.496 (seed 1, 170 regions in 343 cycles, every gap between counts 2 cycles) | one region every two cycles | `make test` (`unit_tot_hist`) |
-| ToT histogram against the C model, all 4,096 counters, `HIST_REGIONS` and `SATURATED` | no mismatch in the 25 `top_hist_` tests of seed 1 (random clusters with the window at 0, in the middle and at 8960, calibration at one and four lanes, ToT off, hit limit, saturation, window edges, read-back drops, clears, resets, link test and lane change in a scan); about 320,000 checks per seed of the unit test | no mismatch | `make test` (`top_hist_*`, `unit_tot_hist`) |
+| ToT histogram against the C model, all 4,096 counters, `HIST_REGIONS` and `SATURATED` | no mismatch in the 28 `top_hist_` tests of seed 1 and the lane change of seed 3 (random clusters with the window at 0, in the middle and at 8960, calibration at one and four lanes, ToT off, hit limit, saturation, window edges, read-back drops, clears, resets, link test and lane change in a scan, and a `HIST_REGIONS` write, an `ENABLE` fall, a `HIST_FIRST` write and a `CLEAR` swept cycle by cycle over the counting of 13 regions); about 320,000 checks per seed of the unit test | no mismatch | `make test` (`top_hist_*`, `unit_tot_hist`) |
 | `HIST_DATA` read back-to-back (one every 3 cycles), one lane | 1,020 of 4,096 reads dropped and counted in `READBACK_DROPPED`, every block filed by its row and bin, the missing counters read again; 2,843 of 4,096 dropped behind a data backlog | every counter read, none misfiled | `make test` (`top_hist_read_back_to_back`, `top_hist_read_backlog`) |
 | Registers' clock request | leaves flops: the latest input reaching `o_clk_req` arrives at 3.73 ns after sizing (from the status capture's `o_any`, the decoder's read and write and the histogram's strobes), where the OR of nine late status events arrived at 9.72 ns; `sby_regs` +1.069 ns after sizing on `i_addr` to `o_hist_rd` | from flops | `make unit-timing` |
 | Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 34.3 % of 33,522 flops | none | `make test` (`top_power_high_occ`) |
@@ -508,6 +508,13 @@ or a weakness found, with its reason. No test is in
   the bound checker watches row 0, bin 0, which some tests never count into.
   `o_saturated` is checked to come with its count and with a saturation of
   the watched counter, not to stay low otherwise.
+- `top_hist_chip_clear` needs at least one region of a cleared event handed
+  on after the clear, and seed 3 of it gets only one, so another seed may
+  fail for want of the case rather than for a fault. `top_hist_regs` makes
+  the same run for every seed. `top_hist_gating_wake`,
+  `top_hist_regions_clear_in_flight`, `top_hist_first_mid_scan`,
+  `top_hist_read_during_walk` and `top_hist_read_pipeline_exact` compare
+  with the test's own rules from the specification, not with the C model.
 - Most histogram meeting tests read the builder's output handshake in
   `sby_top` to know the cycle in which a region was handed on, so they fail
   on the netlist by design. Only `top_hist_regs` and
