@@ -365,7 +365,10 @@ file.
        it before reading.
      - ``top_hist_regions_clear_in_flight`` (``HIST_REGIONS`` write and
        ``CLEAR`` with regions in flight, ``ENABLE`` cleared in mid-scan, the
-       histogram read once ``BUSY`` falls, against the model)
+       histogram read once ``BUSY`` falls, against the model) and
+       ``top_hist_write_sweep`` (a ``HIST_REGIONS`` write, an ``ENABLE``
+       fall and a ``CLEAR`` swept cycle by cycle over 13 regions in flight,
+       against the C model)
    * - 30
      - The SRAM budget still gave 24 macros and about 2.2 mm^2, and the
        macro's name differed from the EoC buffer's.
