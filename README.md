@@ -156,9 +156,9 @@ testbenches.
 | Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 16 of 16 units, from +0.236 ns (event builder, view to pop, met by the buffering alone) and +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.40 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The ToT histogram shows +1.71 ns (to its ready output) and the registers +1.07 ns (address to the histogram read strobe). Before sizing, with the reset cut, the event builder shows -0.251 ns and the EoC buffer +0.161 ns on the same paths, and the other 14 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 54, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake among them) | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 123 connections, 119 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
-| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist (RTL before the registered EoC view and the link test, not run again) | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
-| Power, typical corner, before placement, 4,000-cycle window (RTL before the registered EoC view and the link test, not run again) | 5.50 mW at 1e-6 and 1 MHz triggers (4.71 sequential, 0.40 combinational, 0.38 clock), 48.2 mW at 1e-3 (36.4, 8.58, 2.74), 100 % of 862,599 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the EoC buffer misses slow-corner setup by 0.27 ns after two attempts, the eight-group event builder and the ToT histogram did not finish, and the trigger manager and hit-map encoder were not laid out again against the current SDC; eleven units pass on the current SDC (table below, known issues) | every unit passes | `make pnr` |
+| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
+| Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 5.86 mW at 1e-6 and 1 MHz triggers (5.06 sequential, 0.41 combinational, 0.38 clock, 0.01 SRAM), 49.6 mW at 1e-3 (37.7, 8.70, 2.81, 0.40), 100 % of 898,537 cell pins annotated from the VCD | reported | `make power` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the EoC buffer misses slow-corner setup by 0.27 ns after two attempts, the eight-group event builder did not finish, and the trigger manager and hit-map encoder were not laid out again against the current SDC; twelve units pass on the current SDC, the ToT histogram among them (table below, known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
 
@@ -211,7 +211,7 @@ against:
 | column sequencer | 3,731 | 340 | +2.62 | +0.34 | +4.97 | +0.16 | 41 min | 765137a | f01648b3 | 0.2 | pass |
 | stream assembler | 33,369 | 1,320 | +0.24 | +0.46 | +4.34 | +0.19 | 1 h 48 | e1f5f40 | f01648b3, laid out against 449ec7b2 | 0.2 | pass |
 | EoC buffer, three SRAM macros, registered view | 22,088 | 1,320 | -0.27 | +0.37 | +1.22 | +0.01 | 1 h 43 | e1f5f40 | 449ec7b2 | 0.45 | FAIL; second attempt with 0.4 ns setup margin in the repair (765137a, f01648b3) -0.33 (known issues) |
-| ToT histogram, three SRAM macros | in the router's incremental pass after antenna repair when the run ended (no violation left after its main pass), no figure | | | | | | | 765137a | f01648b3 | 0.2 | no layout |
+| ToT histogram, three SRAM macros | 14,417 | 990 | +0.08 | +0.51 | +1.25 | +0.24 | 54 min | 765137a | f01648b3 | 0.4 | pass, second attempt (the first, with the repair at 0.2 ns, missed slow-corner hold by 0.07 ns on an SRAM data pin: 12,831 cells, +0.30, -0.07, +1.25, +0.01; an earlier run was stopped in routing with no figure) |
 | event builder, eight column groups | in the router's incremental pass after antenna repair when the run ended (no violation left after its main pass, about 3 h 30 from the start), no figure | | | | | | | e1f5f40 | 449ec7b2 | 0.2 | no layout |
 | ToT packer | 9,554 | 710 | +0.30 | +0.47 | +1.01 | +0.13 | 1 h 32 | 765137a | f01648b3 | 0.2 | pass |
 | trigger manager | 14,548 | 870 | +0.19 | +0.49 | +1.22 | +0.20 | 1 h 46 | 655ffa8, unchanged since | 449ec7b2, laid out against 4651a8d6 | 0.2 | pass on an earlier SDC; its layout was not kept, so it was not signed off against f01648b3 |
@@ -301,16 +301,11 @@ or a weakness found, with its reason. No test is in
   builder's pop held longer), a lower hold margin on that input alone, or
   the pop registered in the buffer, and each changes budgets or RTL that
   the builder's layout shares. The event builder at eight column groups
-  and the ToT histogram were in the router's incremental pass after antenna
-  repair, with no violation left after the main pass, when the run ended,
-  so they have no figure. The trigger manager and the hit-map encoder were
+  was in the router's incremental pass after antenna repair, with no
+  violation left after the main pass, when its run ended, so it has no
+  figure. The trigger manager and the hit-map encoder were
   not laid out against the current SDC in this run (their RTL and budgets
   are unchanged, and their earlier layouts were not kept).
-- `make netlist-sim` and `make power` were not run on the current RTL. The
-  netlist build takes about 9.8 GB and 35 minutes and needs `make synth`
-  first, and the cores were held by the layouts. Their figures in the table
-  are those of the RTL before the registered EoC view, the link test and
-  the ToT histogram.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
   In `make unit-timing` it shows -0.251 ns on the ABC netlist and +0.236 ns
