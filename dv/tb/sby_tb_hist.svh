@@ -9,19 +9,23 @@
   // The model takes the window, CLEAR and HIST_REGIONS writes from the
   // scoreboard when the driver decodes them.
   task automatic hist_set_window(int first);
+    /*verilator no_inline_task*/
     reg_write(ADDR_HIST_FIRST, first);
   endtask
 
   task automatic hist_enable(bit on);
+    /*verilator no_inline_task*/
     reg_write(ADDR_HIST_CTRL, on ? HIST_ENABLE : 0);
   endtask
 
   // ENABLE is written back with the value it holds
   task automatic hist_clear();
+    /*verilator no_inline_task*/
     reg_write(ADDR_HIST_CTRL, HIST_CLEAR | (sb.shadow[ADDR_HIST_CTRL] & HIST_ENABLE));
   endtask
 
   task automatic hist_wait_idle();
+    /*verilator no_inline_task*/
     int status;
     for (int poll = 0; poll < HIST_STATUS_POLLS; poll++) begin
       reg_read(ADDR_HIST_STATUS, status);
@@ -32,6 +36,7 @@
 
   // One read every 4 x (SERVICE_PERIOD + 1) / L cycles is never dropped
   function automatic int hist_drop_free_spacing();
+    /*verilator no_inline_task*/
     int lanes = reasm.active_lanes;
     int spacing = (4 * (sb.shadow[ADDR_SERVICE_PERIOD] + 1) + lanes - 1) / lanes;
     return (spacing < 4) ? 4 : spacing;
@@ -40,6 +45,7 @@
   // Waits until no read-back block has come for longer than the read-back
   // queue takes to empty behind a data backlog
   task automatic hist_wait_blocks();
+    /*verilator no_inline_task*/
     longint quiet = 32 * longint'(sb.shadow[ADDR_SERVICE_PERIOD] + 1) + 200;
     longint start = cycle;
     longint last_change = cycle;
@@ -59,6 +65,7 @@
   // on without a gap.
   task automatic hist_read_pass(int first, int count, int spacing, ref int counts[HIST_COUNTERS],
                                 output int got);
+    /*verilator no_inline_task*/
     int seen;
     int sel;
     reg_write(ADDR_HIST_ADDR, first);
@@ -100,6 +107,7 @@
   // whose reads were dropped are read again from HIST_ADDR at the drop-free
   // rate, and READBACK_DROPPED must count every read that got no block.
   task automatic hist_read_all(int spacing, output int counts[HIST_COUNTERS], output int dropped);
+    /*verilator no_inline_task*/
     int dropped_before;
     int dropped_after;
     int expected;
@@ -150,6 +158,7 @@
 
   // Every counter, HIST_REGIONS and SATURATED against the C histogram
   task automatic hist_check_all(int counts[HIST_COUNTERS], string what);
+    /*verilator no_inline_task*/
     int regions;
     int status;
     int want;
@@ -200,6 +209,7 @@
   // End of a scan: everything decoded, ENABLE cleared, BUSY low, all counters read
   task automatic hist_scan_end(int spacing, string what, output int counts[HIST_COUNTERS],
                                output int dropped);
+    /*verilator no_inline_task*/
     drain();
     hist_enable(1'b0);
     hist_model_on = 0;

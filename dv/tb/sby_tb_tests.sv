@@ -1,4 +1,12 @@
 // Top-level tests, selected by +TEST=<name>.
+
+// Tasks and functions are kept out of line with no_inline_task, so that the
+// model compiles in many files at once, and Verilator's IMPURE warning on their
+// use of package state is waived. Verilator does not see the writes of an
+// out-of-line task when it orders logic, so a task that forces a signal, and
+// every task that calls it, stays inlined, as does a function called from an
+// always block.
+// verilator lint_off IMPURE
 module sby_tb_tests (
     input logic i_clk
 );
@@ -9,20 +17,24 @@ module sby_tb_tests (
 
   // HELPERS
   task automatic wait_cycles(int count);
+    /*verilator no_inline_task*/
     repeat (count) @(negedge i_clk);
   endtask
 
   task automatic wait_cmds();
+    /*verilator no_inline_task*/
     while (cmd_symbols.size() > 0) @(negedge i_clk);
     wait_cycles(2);
   endtask
 
   task automatic reg_write(int addr, int data);
+    /*verilator no_inline_task*/
     cmd_write(addr, data);
     wait_cmds();
   endtask
 
   task automatic reg_read(int addr, output int data);
+    /*verilator no_inline_task*/
     int id;
     longint start;
     id = sb.next_read_id;
@@ -42,6 +54,7 @@ module sby_tb_tests (
   endtask
 
   task automatic reg_expect(int addr, int expected, string what = "");
+    /*verilator no_inline_task*/
     int data;
     reg_read(addr, data);
     if (data != expected)
@@ -50,6 +63,7 @@ module sby_tb_tests (
   endtask
 
   task automatic wait_quiet(int quiet_cycles);
+    /*verilator no_inline_task*/
     longint start = cycle;
     while (cycle - last_activity < quiet_cycles || cmd_symbols.size() > 0) begin
       @(negedge i_clk);
@@ -59,6 +73,7 @@ module sby_tb_tests (
 
   // Everything accepted has left once the chip is quiet and nothing is in flight
   task automatic drain();
+    /*verilator no_inline_task*/
     int in_flight;
     wait_quiet(400);
     reg_read(ADDR_IN_FLIGHT, in_flight);
@@ -68,10 +83,12 @@ module sby_tb_tests (
   endtask
 
   task automatic send_trigger(int tag);
+    /*verilator no_inline_task*/
     cmd_trigger(tag & 'hFF);
   endtask
 
   task automatic send_triggers(int count, int min_gap, int max_gap);
+    /*verilator no_inline_task*/
     for (int i = 0; i < count; i++) begin
       send_trigger(test_rng.below(256));
       cmd_idle(min_gap + test_rng.below(max_gap - min_gap + 1));
@@ -82,6 +99,7 @@ module sby_tb_tests (
   // The next trigger's column stalls as the matrix model's stall knobs say
   task automatic send_stalled_trigger(sby_tb_stall_e kind, int ccol, int cycles,
                                       sby_tb_hit_set hits, int tag, output int index);
+    /*verilator no_inline_task*/
     index = sb.accepted.size();
     stall_kind = kind;
     stall_use = index;
@@ -92,6 +110,7 @@ module sby_tb_tests (
   endtask
 
   function automatic sby_tb_hit_set region_set(int ccol, int first_qrow, int count, int step = 1);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits = new();
     for (int q = 0; q < count; q++)
     hits.add_region(ccol, first_qrow + q * step, 1 + test_rng.below('hFFFF), {
@@ -100,10 +119,12 @@ module sby_tb_tests (
   endfunction
 
   function automatic void merge(sby_tb_hit_set into, sby_tb_hit_set from);
+    /*verilator no_inline_task*/
     foreach (from.tot_of_pixel[p]) into.tot_of_pixel[p] = from.tot_of_pixel[p];
   endfunction
 
   task automatic counters_clean();
+    /*verilator no_inline_task*/
     reg_expect(ADDR_COL_TIMEOUTS, 0, "COL_TIMEOUTS");
     reg_expect(ADDR_COL_ERRORS, 0, "COL_ERRORS");
     reg_expect(ADDR_EOC_OVERFLOW, 0, "EOC_OVERFLOW");
@@ -111,6 +132,7 @@ module sby_tb_tests (
 
   // Final drain and the checks that every test shares
   task automatic finish_checks(bit clean = 1);
+    /*verilator no_inline_task*/
     drain();
     if (clean) counters_clean();
     drain();
@@ -131,6 +153,7 @@ module sby_tb_tests (
 
   // EMPTY EVENT AND ITS LATENCY
   task automatic measure_empty_latency(string label);
+    /*verilator no_inline_task*/
     int first_block;
     longint latency;
     wait_cycles(100);
@@ -149,6 +172,7 @@ module sby_tb_tests (
   endtask
 
   task automatic test_empty_event();
+    /*verilator no_inline_task*/
     measure_empty_latency("one lane");
     reg_write(ADDR_LANES, 2);
     sb.gen.push_empty(1);
@@ -162,6 +186,7 @@ module sby_tb_tests (
 
   // PAYLOAD ENDING ON A BLOCK BOUNDARY
   function automatic int model_bits(sby_tb_format_t fmt, int tag, sby_tb_hit_set hits);
+    /*verilator no_inline_task*/
     sby_tb_region_t regions[$];
     hits.to_regions(regions);
     sby_enc_stream_begin(int'(fmt.tree), int'(fmt.tot_en), int'(fmt.chipid_en), int'(fmt.chip_id),
@@ -175,6 +200,7 @@ module sby_tb_tests (
   endfunction
 
   task automatic send_boundary_event(sby_tb_format_t fmt, int min_blocks, ref int streams[$]);
+    /*verilator no_inline_task*/
     int payload = fmt.chipid_en ? 61 : 63;
     int bits;
     int tag;
@@ -197,6 +223,7 @@ module sby_tb_tests (
   endtask
 
   task automatic test_boundary_63();
+    /*verilator no_inline_task*/
     int boundary_events[$];
     sby_tb_format_t fmt;
     fmt = RESET_FORMAT;
@@ -228,6 +255,7 @@ module sby_tb_tests (
 
   // FULL QUARTER ROW
   task automatic test_full_region();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     for (int mode = 0; mode < 2; mode++) begin
       reg_write(ADDR_FORMAT, mode == 0 ? 'h02 : 'h03);
@@ -255,6 +283,7 @@ module sby_tb_tests (
 
   // CHIP ID WITH A MULTI-BLOCK EVENT
   task automatic test_chipid_multiblock();
+    /*verilator no_inline_task*/
     int formats[3] = '{'h16, 'h1F, 'h0E};
     int multi = 0;
     foreach (formats[f]) begin
@@ -272,6 +301,7 @@ module sby_tb_tests (
 
   // 64 TRIGGERS IN FLIGHT
   task automatic test_burst_64();
+    /*verilator no_inline_task*/
     int first;
     ser_hold = 1;
     sb.gen.push_directed(sb.gen.random_hits(1e-2));
@@ -295,11 +325,13 @@ module sby_tb_tests (
 
   // REGISTERS
   task automatic write_expect(int addr, int data, int expected);
+    /*verilator no_inline_task*/
     reg_write(addr, data);
     reg_expect(addr, expected, $sformatf("after writing 0x%04h", data));
   endtask
 
   task automatic test_regs();
+    /*verilator no_inline_task*/
     int reset_values[int];
     int unmapped[] = '{'h0A, 'h0F, 'h1B, 'h1E, 'h20, 'h7F, 'h80, 'hFF};
     int data;
@@ -444,6 +476,7 @@ module sby_tb_tests (
 
   // COMMAND ERRORS
   task automatic test_cmd_errors();
+    /*verilator no_inline_task*/
     int outcomes;
     // Before sync every symbol is ignored
     cmd_reset(4);
@@ -522,6 +555,7 @@ module sby_tb_tests (
 
   // RESET IN MID-TRAFFIC
   task automatic test_reset_mid_traffic();
+    /*verilator no_inline_task*/
     int outcomes;
     // Four lanes, tree mode, traffic in flight
     reg_write(ADDR_LANES, 2);
@@ -567,6 +601,7 @@ module sby_tb_tests (
 
   // LAST COLUMN OF EVERY GROUP
   task automatic test_last_column_hit();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     for (int g = 0; g < COLUMN_GROUPS; g++) begin
       hits = new();
@@ -583,6 +618,7 @@ module sby_tb_tests (
 
   // STALLED COLUMN
   task automatic test_col_stall();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int event_a;
     int event_b;
@@ -666,6 +702,7 @@ module sby_tb_tests (
 
   // STATUS ANSWERS MEETING BEATS
   task automatic test_probe_overlap();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     for (int pass = 0; pass < 2; pass++) begin
       col_extra_latency = pass;
@@ -692,6 +729,7 @@ module sby_tb_tests (
 
   // CLEAR IN MID-TRAFFIC
   task automatic test_clear_mid();
+    /*verilator no_inline_task*/
     int first_after;
     int delays[] = '{0, 1, 2, 3, 4, 5, 6, 8, 11, 16, 24, 40, 80, 150, 300, 500};
     sby_tb_hit_set hits;
@@ -739,6 +777,7 @@ module sby_tb_tests (
 
   // BACKLOG OF COMPLETE EVENTS
   task automatic test_backlog_n();
+    /*verilator no_inline_task*/
     int sizes[] = '{4, 16};
     int first[2];
     int count = 40;
@@ -776,6 +815,7 @@ module sby_tb_tests (
 
   // RANDOM OCCUPANCIES AND FORMATS
   task automatic test_random_occ();
+    /*verilator no_inline_task*/
     real occupancies[] = '{1e-6, 1e-5, 1e-4, 1e-3, 1e-2};
     int triggers[] = '{30, 30, 20, 8, 3};
     int single_sizes[] = '{1, 2, 3, 5, 10};
@@ -800,6 +840,7 @@ module sby_tb_tests (
 
   // LONG FIXED-SEED REGRESSION
   task automatic test_regression();
+    /*verilator no_inline_task*/
     reg_write(ADDR_LANES, 2);
     sb.gen.occupancy = 1e-3;
     for (int block = 0; block < 8; block++) begin
@@ -813,6 +854,7 @@ module sby_tb_tests (
 
   // FORMAT WRITES WHILE A BACKLOG WAITS
   task automatic test_format_backlog();
+    /*verilator no_inline_task*/
     int formats[] = '{'h03, 'h17, 'h0E, 'h02};
     reg_write(ADDR_EVENTS_PER_STREAM, 1);
     sb.gen.occupancy = 1e-3;
@@ -835,6 +877,7 @@ module sby_tb_tests (
 
   // LANE-COUNT CHANGES WHILE A BACKLOG WAITS
   task automatic test_lane_change();
+    /*verilator no_inline_task*/
     int codes[] = '{2, 0, 2, 1, 0, 1, 2};
     reg_write(ADDR_LANES, 2);
     sb.gen.occupancy = 1e-4;
@@ -857,6 +900,7 @@ module sby_tb_tests (
 
   // COLUMN BUS ERRORS
   task automatic test_col_errors();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int error_events[$];
     int sizes[$];
@@ -914,6 +958,7 @@ module sby_tb_tests (
 
   // END-OF-COLUMN BUFFER OVERFLOW
   task automatic test_eoc_overflow();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int overflows;
     reg_write(ADDR_EOC_WATERMARK, 0);
@@ -947,6 +992,7 @@ module sby_tb_tests (
   // the group capacity, every dropped region is counted, and the other groups
   // are whole. How much more the back end takes is not specified.
   task automatic test_eoc_overflow_oldest();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     sby_tb_region_t region;
     int full_index;
@@ -1012,6 +1058,7 @@ module sby_tb_tests (
   // back end cannot take whole, while the next event brings 576 regions to
   // the empty group 0. This is the exact case of the specified capacity.
   task automatic test_eoc_overflow_held();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     sby_tb_region_t region;
     int kept = 0;
@@ -1065,6 +1112,7 @@ module sby_tb_tests (
 
   // PAYLOAD UTILIZATION AT SATURATION
   task automatic test_utilization();
+    /*verilator no_inline_task*/
     longint window_start[2];
     longint window_end[2];
     longint taken[2];
@@ -1123,6 +1171,7 @@ module sby_tb_tests (
 
   // CLOCK-ENABLED FLOPS AT THE NOMINAL TRIGGER RATE
   task automatic next_cycle();
+    /*verilator no_inline_task*/
     @(posedge i_clk);
     #1;
   endtask
@@ -1130,6 +1179,7 @@ module sby_tb_tests (
   // Triggers with exponential spacing, one per 80 cycles on average, and
   // the enables sampled over the window that follows the warm-up.
   task automatic power_measure(real occupancy, int lane_code, bit has_target);
+    /*verilator no_inline_task*/
     string group_names[] = '{
         "SEQ",
         "EOC",
@@ -1216,15 +1266,18 @@ module sby_tb_tests (
   endtask
 
   task automatic test_power_low_occ();
+    /*verilator no_inline_task*/
     power_measure(1e-6, 0, 1'b1);
   endtask
 
   task automatic test_power_high_occ();
+    /*verilator no_inline_task*/
     power_measure(1e-3, 2, 1'b0);
   endtask
 
   // READ-BACK AGAINST A DATA BACKLOG
   task automatic test_service_period();
+    /*verilator no_inline_task*/
     int addrs[] = '{
         ADDR_SERVICE_PERIOD,
         ADDR_FORMAT,
@@ -1329,6 +1382,7 @@ module sby_tb_tests (
   // write is then placed on the increment's edge (a write lands at the second
   // edge after its last symbol).
   task automatic stray_beat_trial(int idles, int beat_at, bit write_counter, output int sampled);
+    /*verilator no_inline_task*/
     longint start;
     longint wait_start;
     int id;
@@ -1359,6 +1413,7 @@ module sby_tb_tests (
   endtask
 
   task automatic test_counter_race();
+    /*verilator no_inline_task*/
     int base;
     int sampled;
     int after;
@@ -1428,6 +1483,7 @@ module sby_tb_tests (
   // ends cycle t + 1 or later.
   task automatic refuse_trial(int answer_at, int read_early, int read_late, bit extra_trigger,
                               output int outcome, output int early_value, output int late_value);
+    /*verilator no_inline_task*/
     int first_index;
     int first_outcome;
     int early_id;
@@ -1475,6 +1531,7 @@ module sby_tb_tests (
   endtask
 
   task automatic test_refuse_retire();
+    /*verilator no_inline_task*/
     int latency = -1;
     int outcome;
     int early_value;
@@ -1579,6 +1636,7 @@ module sby_tb_tests (
 
   // BINARY-TREE AGAINST PLAIN EVENT SIZE
   task automatic test_tree_vs_plain();
+    /*verilator no_inline_task*/
     real occupancies[] = '{1e-5, 1e-4, 1e-3, 1e-2};
     int counts[] = '{60, 30, 12, 4};
     int max_gaps[] = '{30, 40, 100, 300};
@@ -1654,6 +1712,7 @@ module sby_tb_tests (
   // the beat on the five columns not being read. Each is dropped and counted.
   task automatic burst_trial(bit with_beats, output int expected, output int seen,
                              output int index);
+    /*verilator no_inline_task*/
     int previous_count;
     int after;
     longint wait_start;
@@ -1681,6 +1740,7 @@ module sby_tb_tests (
   endtask
 
   task automatic test_col_errors_burst();
+    /*verilator no_inline_task*/
     int expected[2];
     int seen[2];
     int index[2];
@@ -1725,6 +1785,7 @@ module sby_tb_tests (
   // at most three cycles after it.
   task automatic timeout_trial(sby_tb_stall_e kind, int gap, output int index,
                                output longint reference, output longint aborted);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     longint previous_abort;
     int cycles;
@@ -1749,6 +1810,7 @@ module sby_tb_tests (
   endtask
 
   task automatic test_col_timeout_max();
+    /*verilator no_inline_task*/
     sby_tb_stall_e kinds[] = '{STALL_STATUS, STALL_FIRST_BEAT, STALL_BEAT};
     string names[] = '{"status answer", "first beat", "next beat"};
     int timeout = 255;
@@ -1836,6 +1898,7 @@ module sby_tb_tests (
   // write, reads and a trigger follow at once. The first block dealt after
   // reset goes to lane 0.
   task automatic reset_with_first_access(int cycles, bit four_lanes);
+    /*verilator no_inline_task*/
     int first_read;
     ser_hold = 1;
     wait_cycles(4);
@@ -1865,6 +1928,7 @@ module sby_tb_tests (
   endtask
 
   task automatic test_reset_first_cycle();
+    /*verilator no_inline_task*/
     // One-cycle reset with four lanes busy
     reg_write(ADDR_LANES, 2);
     sb.gen.occupancy = 1e-3;
@@ -1888,6 +1952,7 @@ module sby_tb_tests (
 
   // HELPERS FOR THE FAULT TESTS
   function automatic int ccol_regions(int index, int ccol);
+    /*verilator no_inline_task*/
     sby_tb_region_t region;
     int count = 0;
     for (int r = 0; r < sb.event_regions[index]; r++) begin
@@ -1898,6 +1963,7 @@ module sby_tb_tests (
   endfunction
 
   function automatic bit has_region(int index, int ccol, int qrow);
+    /*verilator no_inline_task*/
     sby_tb_region_t region;
     for (int r = 0; r < sb.event_regions[index]; r++) begin
       sby_dec_get_region(index, r, region.ccol, region.qrow, region.hitmap, region.tot);
@@ -1909,6 +1975,7 @@ module sby_tb_tests (
   // Every injected region outside the given ccol is in the event
   task automatic expect_other_columns(int index, sby_tb_region_t injected[$], int skip_ccol,
                                       string what);
+    /*verilator no_inline_task*/
     foreach (injected[i])
       if (injected[i].ccol != skip_ccol && !has_region(index, injected[i].ccol, injected[i].qrow))
         tb_fail($sformatf(
@@ -1916,6 +1983,7 @@ module sby_tb_tests (
   endtask
 
   task automatic counter_delta(int addr, ref int previous, output int delta);
+    /*verilator no_inline_task*/
     int data;
     reg_read(addr, data);
     delta = data - previous;
@@ -1923,12 +1991,14 @@ module sby_tb_tests (
   endtask
 
   task automatic set_wrong_status(int use_index, int ccol);
+    /*verilator no_inline_task*/
     tb_top.u_matrix.wrong_status_use  = use_index;
     tb_top.u_matrix.wrong_status_ccol = ccol;
   endtask
 
   // STATUS ANSWERS AND BEATS OUTSIDE THE PROTOCOL
   task automatic test_col_answer_errors();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     sby_tb_region_t injected[3][$];
     int index[3];
@@ -2034,6 +2104,7 @@ module sby_tb_tests (
 
   // SYNC WHILE LOCKED AND A READ CUT SHORT
   task automatic test_cmd_cut_read();
+    /*verilator no_inline_task*/
     int reads;
     int errors;
     reg_expect(ADDR_CMD_ERRORS, 0, "CMD_ERRORS after reset");
@@ -2076,6 +2147,7 @@ module sby_tb_tests (
 
   // BACKLOGS AT EVERY STREAM LENGTH
   task automatic test_backlog_n_sweep();
+    /*verilator no_inline_task*/
     int first[17];
     int count[17];
     for (int n = 1; n <= 16; n++) begin
@@ -2117,6 +2189,7 @@ module sby_tb_tests (
 
   // EVENTS CUT TO THEIR TAG
   task automatic test_cut_to_tag();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int index[3];
     int errors = 0;
@@ -2210,6 +2283,7 @@ module sby_tb_tests (
 
   // HIT LIMIT INSIDE ONE CCOL
   task automatic test_hit_limit_ccol();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     sby_tb_region_t regions[$];
     sby_tb_region_t region;
@@ -2312,6 +2386,7 @@ module sby_tb_tests (
 
   // BITS ABOVE THE FIELDS
   task automatic test_register_fields();
+    /*verilator no_inline_task*/
     write_expect(ADDR_FORMAT, 'hFFE3, 'h0003);
     write_expect(ADDR_LANES, 'h0101, 2);
     write_expect(ADDR_LANES, 'h0100, 2);

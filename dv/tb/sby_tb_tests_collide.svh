@@ -18,6 +18,7 @@
 
   // HELPERS
   task automatic wait_read_value(int id, string what);
+    /*verilator no_inline_task*/
     longint start = cycle;
     while (!sb.read_value.exists(
         id
@@ -28,6 +29,7 @@
   endtask
 
   task automatic expect_read_value(int id, int expected, string what);
+    /*verilator no_inline_task*/
     wait_read_value(id, what);
     if (sb.read_value[id] != expected)
       tb_fail($sformatf("%s reads 0x%04h, expected 0x%04h", what, sb.read_value[id], expected));
@@ -36,6 +38,7 @@
   // Commands pushed here start in the next cycle, so the last symbol of the
   // first command lands a known number of cycles later.
   task automatic align_commands(output longint now);
+    /*verilator no_inline_task*/
     wait_cmds();
     #1;
     now = cycle;
@@ -43,6 +46,7 @@
 
   // The decoded regions are the first regions of the event in stream order
   function automatic bit is_prefix(int index);
+    /*verilator no_inline_task*/
     sby_tb_region_t region;
     sby_tb_trigger  trig = sb.accepted[index];
     if (sb.event_regions[index] > trig.regions.size()) return 0;
@@ -57,6 +61,7 @@
 
   // Format of the stream that starts with the given event, -1 if none does
   function automatic int stream_format_of(int index);
+    /*verilator no_inline_task*/
     int block = 0;
     foreach (sb.stream_first[s]) begin
       if (sb.stream_first[s] == index) return int'(sb.block_format[block]);
@@ -69,6 +74,7 @@
   // Every configuration register gets a read, a write, a read, two writes
   // and a read, with no idle symbol between the commands.
   task automatic test_write_read_back_to_back();
+    /*verilator no_inline_task*/
     int addrs[] = '{
         ADDR_FORMAT,
         ADDR_LANES,
@@ -158,6 +164,7 @@
 
   // CLEAR MEETING TRIGGERS, COLUMN ANSWERS AND REGISTER ACCESS
   task automatic test_clear_meets();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int before_clear[4];
     int after_clear[4];
@@ -308,6 +315,7 @@
   // retires. Every event still leaves through the builder after a clear, so
   // the clear frees no ITAG and triggers right after it are refused.
   task automatic test_clear_table_full();
+    /*verilator no_inline_task*/
     sby_tb_hit_set big;
     int first_outcome;
     int first_index;
@@ -523,6 +531,7 @@
   // SERVICE_PERIOD 255 keeps the read-back blocks behind the data that
   // waits, so they are still queued when the format changes.
   task automatic readback_lane_trial(int from_code, int to_code, ref string summary);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int first_id;
     int markers_before;
@@ -618,6 +627,7 @@
   // dealt since the last read-back block, so each read-back block is due at
   // once and only the pending change holds it.
   task automatic readback_marker_trial(ref string summary);
+    /*verilator no_inline_task*/
     sby_tb_hit_set old_hits;
     int bits;
     int first_id;
@@ -703,6 +713,7 @@
   endtask
 
   task automatic test_readback_lane_change();
+    /*verilator no_inline_task*/
     string summary = "";
     reg_write(ADDR_SERVICE_PERIOD, 255);
     readback_lane_trial(2, 0, summary);
@@ -722,6 +733,7 @@
   // land then all meet the admission of the next stream.
   task automatic snapshot_trial(int values[], output int held_index, output int next_index,
                                 output int markers);
+    /*verilator no_inline_task*/
     sby_tb_hit_set big;
     int first_block;
     int markers_before;
@@ -766,6 +778,7 @@
 
   task automatic stream_write_trial(output int open_index, output int joined_index,
                                     output int next_index);
+    /*verilator no_inline_task*/
     int joined_ccols[JOINED_EVENTS] = '{40, 20, 44, 2, 31};
     int joined_regions[JOINED_EVENTS] = '{12, 5, 3, 6, 7};
     sby_tb_hit_set hits;
@@ -829,6 +842,7 @@
   endtask
 
   task automatic test_format_snapshot();
+    /*verilator no_inline_task*/
     int back_and_forth[] = '{
         (ADDR_FORMAT << 16) | 'h03,
         (ADDR_LANES << 16) | 2,
@@ -968,6 +982,7 @@
   // SYNC CUTTING A COMMAND SHORT
   // Each cut command is followed at once by one that must act.
   task automatic test_sync_cuts();
+    /*verilator no_inline_task*/
     int outcomes;
     int first_id;
     int errors = 0;
@@ -1037,6 +1052,7 @@
   // The probe of the next trigger overlaps the drain of the current one, so
   // a column that is being read answers the next probe between its beats.
   task automatic test_answer_meets_beat();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     for (int pass = 0; pass < 2; pass++) begin
       col_gap_percent = pass * 20;

@@ -3,10 +3,12 @@
 
   // Spacing of HIST_DATA reads that no lane count drops on an idle chip
   function automatic int hist_idle_spacing();
+    /*verilator no_inline_task*/
     return (reasm.active_lanes == 1) ? 4 : 3;
   endfunction
 
   function automatic int region_number(int ccol, int qrow);
+    /*verilator no_inline_task*/
     return (ccol - 1) * MATRIX_QROWS + qrow;
   endfunction
 
@@ -14,6 +16,7 @@
   // the window, from the injected hits alone
   function automatic void hist_injected(int from, int to, int first, output int regions,
                                         output longint pixels);
+    /*verilator no_inline_task*/
     int number;
     regions = 0;
     pixels  = 0;
@@ -27,12 +30,14 @@
   endfunction
 
   function automatic longint hist_row_sum(int counts[HIST_COUNTERS], int row);
+    /*verilator no_inline_task*/
     longint sum = 0;
     for (int bin = 0; bin < HIST_TOT_BINS; bin++) sum += longint'(counts[row*HIST_TOT_BINS+bin]);
     return sum;
   endfunction
 
   function automatic longint hist_total(int counts[HIST_COUNTERS]);
+    /*verilator no_inline_task*/
     longint sum = 0;
     foreach (counts[i]) sum += longint'(counts[i]);
     return sum;
@@ -41,6 +46,7 @@
   // A scan that saturates nothing counts every injected region of the window
   // once, with all its pixels
   task automatic hist_expect_injected(int counts[HIST_COUNTERS], int from, int first, string what);
+    /*verilator no_inline_task*/
     int regions;
     longint pixels;
     hist_injected(from, sb.accepted.size(), first, regions, pixels);
@@ -58,12 +64,14 @@
   endtask
 
   task automatic hist_start_scan(int first);
+    /*verilator no_inline_task*/
     hist_set_window(first);
     hist_enable(1'b1);
     hist_model_on = 1;
   endtask
 
   task automatic calibration_setup(int first, int regions, int pixels, int tot_low, int tot_high);
+    /*verilator no_inline_task*/
     tb_top.u_matrix.calib_rng.reseed(longint'(seed) * 613 + 29);
     tb_top.u_matrix.calib_first = first;
     tb_top.u_matrix.calib_regions = regions;
@@ -76,6 +84,7 @@
 
   // Triggers with the given spacing, all of which must be accepted
   task automatic send_accepted(int count, int min_gap, int max_gap);
+    /*verilator no_inline_task*/
     int first = sb.trigger_outcome.size();
     send_triggers(count, min_gap, max_gap);
     wait_cycles(4);
@@ -85,6 +94,7 @@
 
   // RANDOM CLUSTERS
   task automatic hist_random_scan(int first, int triggers, string what);
+    /*verilator no_inline_task*/
     int counts  [HIST_COUNTERS];
     int dropped;
     int from;
@@ -107,12 +117,14 @@
   endtask
 
   task automatic test_hist_random_first0();
+    /*verilator no_inline_task*/
     hist_random_scan(0, 120, "window at region 0, one lane, plain");
     finish_checks();
   endtask
 
   // Two scans with a clear between them, the second in a window that overlaps
   task automatic test_hist_random_middle();
+    /*verilator no_inline_task*/
     int counts[HIST_COUNTERS];
     int dropped;
     int first = 4400 + test_rng.below(160);
@@ -130,6 +142,7 @@
   endtask
 
   task automatic test_hist_random_last();
+    /*verilator no_inline_task*/
     reg_write(ADDR_LANES, 2);
     reg_write(ADDR_FORMAT, 'h17);
     hist_set_window('hFFFF);
@@ -145,6 +158,7 @@
   // every row gains 16 counts per event.
   task automatic hist_calibration_scan(int lane_code, int first, int events, int max_gap,
                                        string what);
+    /*verilator no_inline_task*/
     int counts[HIST_COUNTERS];
     int dropped;
     int from;
@@ -179,12 +193,14 @@
   endtask
 
   task automatic test_hist_calibration_one_lane();
+    /*verilator no_inline_task*/
     hist_calibration_scan(0, test_rng.below(HIST_FIRST_LIMIT + 1), 24, 200,
                           "calibration, one lane");
     finish_checks();
   endtask
 
   task automatic test_hist_calibration_four_lanes();
+    /*verilator no_inline_task*/
     hist_calibration_scan(2, MATRIX_QROWS * (1 + test_rng.below(45)), 40, 200,
                           "calibration, four lanes, window from a ccol's first region");
     finish_checks();
@@ -193,6 +209,7 @@
   // TOT OFF
   // The stream carries no ToT, and the histogram counts the injected ToT
   task automatic test_hist_tot_off();
+    /*verilator no_inline_task*/
     int counts[HIST_COUNTERS];
     int dropped;
     int from;
@@ -223,6 +240,7 @@
   // The regions that the limit drops never reach the histogram. The
   // expectation walks the injected regions in stream order.
   task automatic test_hist_hit_limit();
+    /*verilator no_inline_task*/
     int counts[HIST_COUNTERS];
     int dropped;
     int from;
@@ -279,6 +297,7 @@
   // then 4095 with 15 more pixels, then more events that must change nothing.
   task automatic hist_expect_bin(int counts[HIST_COUNTERS], int rows, int bin, int value,
                                  string what);
+    /*verilator no_inline_task*/
     for (int row = 0; row < rows; row++)
       if (counts[row*HIST_TOT_BINS+bin] != value)
         tb_fail($sformatf(
@@ -292,6 +311,7 @@
   endtask
 
   task automatic test_hist_saturate();
+    /*verilator no_inline_task*/
     int counts[HIST_COUNTERS];
     int dropped;
     int status;
@@ -337,6 +357,7 @@
   // Regions HIST_FIRST - 1, HIST_FIRST, + 255 and + 256 in every event, of
   // which rows 0 and 255 alone may count
   task automatic test_hist_window_edges();
+    /*verilator no_inline_task*/
     int firsts[] = '{0, 1, 191, 1000, 4607, 8959, 8960};
     int offsets[] = '{-1, 0, 255, 256};
     int counts[HIST_COUNTERS];
@@ -403,6 +424,7 @@
 
   // READS AGAINST A FULL READ-BACK QUEUE
   task automatic calibration_counts(int lane_code, int events);
+    /*verilator no_inline_task*/
     int first = test_rng.below(HIST_FIRST_LIMIT + 1);
     reg_write(ADDR_LANES, lane_code);
     sb.gen.occupancy = 0.0;
@@ -419,6 +441,7 @@
   // One read every three cycles on one lane fills the queue, so about one
   // read in four is dropped. A dropped read must not step HIST_ADDR.
   task automatic test_hist_read_back_to_back();
+    /*verilator no_inline_task*/
     int counts  [HIST_COUNTERS];
     int dropped;
     calibration_counts(0, 12);
@@ -436,6 +459,7 @@
   // The same while data blocks wait, so one read-back block goes per
   // SERVICE_PERIOD data blocks
   task automatic test_hist_read_backlog();
+    /*verilator no_inline_task*/
     int counts[HIST_COUNTERS];
     int dropped;
     int data_before;
@@ -467,6 +491,7 @@
   // Payload bits of the data blocks taken in [from, to), over 64 bits of
   // every block the serializers took
   function automatic real payload_share(longint from, longint to, longint taken);
+    /*verilator no_inline_task*/
     longint payload = 0;
     int block = 0;
     int payload_width;
@@ -483,6 +508,7 @@
   endfunction
 
   task automatic test_hist_utilization_enabled();
+    /*verilator no_inline_task*/
     longint window_start[3];
     longint window_end[3];
     longint taken[3];
@@ -537,6 +563,7 @@
   endtask
 
   task automatic test_hist_power_enabled();
+    /*verilator no_inline_task*/
     int counts  [HIST_COUNTERS];
     int dropped;
     hist_start_scan(4480);
@@ -561,6 +588,7 @@
   endtask
 
   task automatic run_hist_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "hist_random_first0": test_hist_random_first0();

@@ -122,6 +122,7 @@
   // held in k and its number lies in the window held in k. A clear strobe in
   // cycle c erases every region handed on up to and including c.
   function automatic bit histogram_enabled_at(longint at);
+    /*verilator no_inline_task*/
     bit enabled = 0;
     foreach (histogram_ctrl_writes[i])
     if (histogram_ctrl_writes[i].held <= at)
@@ -130,6 +131,7 @@
   endfunction
 
   function automatic int histogram_first_at(longint at);
+    /*verilator no_inline_task*/
     int first = 0;
     foreach (histogram_first_writes[i])
     if (histogram_first_writes[i].held <= at) first = histogram_first_writes[i].value;
@@ -137,6 +139,7 @@
   endfunction
 
   function automatic bit histogram_erased(longint at);
+    /*verilator no_inline_task*/
     foreach (histogram_ctrl_writes[i])
     if ((histogram_ctrl_writes[i].value & HISTOGRAM_CLEAR) != 0 && histogram_ctrl_writes[i].held >= at)
       return 1;
@@ -144,12 +147,14 @@
   endfunction
 
   function automatic void histogram_zero(ref histogram_counts_t counts);
+    /*verilator no_inline_task*/
     foreach (counts[i]) counts[i] = 0;
   endfunction
 
   // One region adds, to the counter of each bin, its hit pixels of that ToT
   function automatic void histogram_add(ref histogram_counts_t counts, input int row,
                                         input int hitmap, input bit [63:0] tot, ref bit saturated);
+    /*verilator no_inline_task*/
     int added [HISTOGRAM_BINS];
     int index;
     foreach (added[b]) added[b] = 0;
@@ -166,12 +171,14 @@
   endfunction
 
   function automatic int histogram_number(int ccol, int qrow);
+    /*verilator no_inline_task*/
     return (ccol - 1) * MATRIX_QROWS + qrow;
   endfunction
 
   // The hit map and ToT that were injected for a region of an accepted trigger
   function automatic bit histogram_injected(int index, int ccol, int qrow,
                                             output sby_tb_region_t region);
+    /*verilator no_inline_task*/
     if (index < 0 || index >= sb.accepted.size()) return 0;
     foreach (sb.accepted[index].regions[i])
     if (sb.accepted[index].regions[i].ccol == ccol && sb.accepted[index].regions[i].qrow == qrow)
@@ -187,6 +194,7 @@
   // The tests read the builder's output handshake, as the clear test does,
   // and check that the regions handed on are the decoded ones, in order.
   task automatic histogram_watch_start();
+    /*verilator no_inline_task*/
     watch_builder = 1;
     sent_slots.delete();
     watch_first_event = sb.accepted.size();
@@ -195,6 +203,7 @@
 
   function automatic void histogram_expected(ref histogram_counts_t counts, output int regions,
                                              output bit saturated);
+    /*verilator no_inline_task*/
     sby_tb_region_t region;
     longint at;
     int row;
@@ -225,6 +234,7 @@
   // clear has written its 256 rows, nor during the walk after reset. A
   // clear strobe within 256 cycles of one that started a walk adds nothing.
   function automatic void histogram_check_walk_holds();
+    /*verilator no_inline_task*/
     longint at;
     longint strobe;
     longint walk_strobe = -1_000_000;
@@ -261,6 +271,7 @@
   // The regions handed on since the watch started are the decoded regions
   // of the same events, in stream order
   function automatic void histogram_check_watch();
+    /*verilator no_inline_task*/
     sby_tb_region_t got[$];
     int tag;
     int truncated;
@@ -296,6 +307,7 @@
   // Decoded regions in stream order, from one event on, with injected ToT
   // (a stream in ToT-off mode does not carry it)
   function automatic void histogram_decoded(int first_event, ref histogram_region_t regions[$]);
+    /*verilator no_inline_task*/
     sby_tb_region_t got[$];
     sby_tb_region_t injected;
     histogram_region_t entry;
@@ -323,6 +335,7 @@
   function automatic void histogram_of(histogram_region_t regions[$], int first,
                                        ref histogram_counts_t counts, output int counted,
                                        output bit saturated);
+    /*verilator no_inline_task*/
     histogram_zero(counts);
     counted   = 0;
     saturated = 0;
@@ -336,6 +349,7 @@
 
   function automatic void histogram_compare(ref histogram_counts_t got, ref histogram_counts_t want,
                                             input string what);
+    /*verilator no_inline_task*/
     int wrong = 0;
     string listed = "";
     foreach (want[i])
@@ -351,6 +365,7 @@
   endfunction
 
   function automatic longint histogram_total(ref histogram_counts_t counts);
+    /*verilator no_inline_task*/
     longint total = 0;
     foreach (counts[i]) total += longint'(counts[i]);
     return total;
@@ -358,6 +373,7 @@
 
   // Waits outside the tasks with ref arguments, which Verilator cannot time
   task automatic histogram_align_phase(output longint start);
+    /*verilator no_inline_task*/
     align_commands(start);
     while ((start + 1) % 4 != 0) begin
       @(negedge i_clk);
@@ -367,10 +383,12 @@
   endtask
 
   task automatic histogram_wait_symbols(int limit);
+    /*verilator no_inline_task*/
     while (cmd_symbols.size() > limit) @(negedge i_clk);
   endtask
 
   task automatic histogram_wait_handing_on();
+    /*verilator no_inline_task*/
     longint start = cycle;
     while (!histogram_handing_on(
         cycle - 2
@@ -382,6 +400,7 @@
 
   // REGISTER ACCESS
   task automatic histogram_wait_read(int id, string what);
+    /*verilator no_inline_task*/
     longint start = cycle;
     while (!sb.read_value.exists(
         id
@@ -392,12 +411,14 @@
   endtask
 
   task automatic histogram_data_read(output int value, output int sel);
+    /*verilator no_inline_task*/
     int id = sb.next_read_id;
     reg_read(ADDR_HISTOGRAM_DATA, value);
     sel = sb.read_sel[id];
   endtask
 
   task automatic histogram_data_expect(int value, int sel, string what);
+    /*verilator no_inline_task*/
     int got;
     int got_sel;
     histogram_data_read(got, got_sel);
@@ -415,6 +436,7 @@
   endtask
 
   task automatic histogram_counter(int sel, output int value);
+    /*verilator no_inline_task*/
     int got_sel;
     reg_write(ADDR_HISTOGRAM_ADDR, sel);
     histogram_data_read(value, got_sel);
@@ -424,6 +446,7 @@
   endtask
 
   task automatic histogram_read_all(output histogram_counts_t counts, input string what);
+    /*verilator no_inline_task*/
     int dropped;
     hist_read_all(HISTOGRAM_READ_SPACING, counts, dropped);
     if (dropped != 0)
@@ -439,6 +462,7 @@
   // model of the builder's hand-ons, HIST_REGIONS and SATURATED included
   task automatic histogram_check_exact(output histogram_counts_t counts, input string what,
                                        input bit regions_known = 1);
+    /*verilator no_inline_task*/
     histogram_counts_t want;
     int regions;
     bit saturated;
@@ -465,6 +489,7 @@
   // decoded regions in the window
   function automatic void histogram_check_decoded(
       ref histogram_counts_t counts, input int first_event, input int first, input string what);
+    /*verilator no_inline_task*/
     histogram_region_t regions[$];
     histogram_counts_t want;
     int counted;
@@ -478,6 +503,7 @@
   // Regions in distinct qrows of one ccol, random maps and ToT
   function automatic sby_tb_hit_set histogram_hits(int ccol, int count, int first_qrow = 0,
                                                    int last_qrow = MATRIX_QROWS - 1);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits = new();
     int qrows[$];
     int pick;
@@ -496,6 +522,7 @@
   localparam int DENSE_FIRST = (10 - 1) * MATRIX_QROWS;
 
   function automatic sby_tb_hit_set histogram_dense_event();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits = histogram_hits(10, 16 + test_rng.below(12));
     merge(hits, histogram_hits(11, test_rng.below(6), 0, 63));
     merge(hits, histogram_hits(1 + test_rng.below(48), 1 + test_rng.below(4)));
@@ -503,6 +530,7 @@
   endfunction
 
   task automatic histogram_dense_triggers(int count, int min_gap, int max_gap);
+    /*verilator no_inline_task*/
     for (int i = 0; i < count; i++) begin
       sb.gen.push_directed(histogram_dense_event());
       send_trigger(test_rng.below(256));
@@ -513,12 +541,14 @@
 
   // A hand-on with a region in one of the last cycles
   function automatic bit histogram_handing_on(longint since);
+    /*verilator no_inline_task*/
     for (int i = sent_slots.size() - 1; i >= 0 && sent_slots[i].cycle >= since; i--)
     if (sent_slots[i].has_region) return 1;
     return 0;
   endfunction
 
   function automatic int histogram_handed_between(longint from, longint to);
+    /*verilator no_inline_task*/
     int count = 0;
     foreach (sent_slots[i])
     if (sent_slots[i].has_region && sent_slots[i].cycle >= from && sent_slots[i].cycle <= to)
@@ -527,6 +557,7 @@
   endfunction
 
   function automatic longint histogram_first_hand_on(longint from);
+    /*verilator no_inline_task*/
     foreach (sent_slots[i])
     if (sent_slots[i].has_region && sent_slots[i].cycle >= from) return sent_slots[i].cycle;
     return -1;
@@ -534,6 +565,7 @@
 
   // Starts a scan with the shared helpers: window, clear, model and ENABLE
   task automatic histogram_scan_begin(int first);
+    /*verilator no_inline_task*/
     hist_set_window(first);
     hist_clear();
     hist_wait_idle();
@@ -545,6 +577,7 @@
   // Ends it once the chip is quiet, and checks the whole histogram against
   // the shared model and the builder's hand-ons
   task automatic histogram_scan_end(output histogram_counts_t counts, input string what);
+    /*verilator no_inline_task*/
     drain();
     hist_enable(0);
     hist_model_on = 0;
@@ -556,6 +589,7 @@
   // After finish_checks, which decodes the last stream
   function automatic void histogram_after_finish(
       ref histogram_counts_t counts, input int first_event, input int first, input string what);
+    /*verilator no_inline_task*/
     histogram_check_watch();
     histogram_check_decoded(counts, first_event, first, what);
   endfunction
@@ -567,6 +601,7 @@
   // another read's block is presented for a last symbol in t + 1. The
   // trials start on one phase of the serializers.
   task automatic histogram_presented(int addr, int idles, output longint presented);
+    /*verilator no_inline_task*/
     longint start;
     int id;
     int mark;
@@ -589,6 +624,7 @@
   endtask
 
   task automatic histogram_saturation_events(int count);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     for (int i = 0; i < count; i++) begin
       hits = new();
@@ -604,6 +640,7 @@
   endtask
 
   task automatic test_hist_regs();
+    /*verilator no_inline_task*/
     longint other_at;
     longint data_at;
     longint start;
@@ -805,6 +842,7 @@
   localparam int WAKE_FIRST = (WAKE_CCOL - 1) * MATRIX_QROWS;
 
   task automatic histogram_wait_branch_off(string what);
+    /*verilator no_inline_task*/
     longint start = cycle;
 `ifndef SBY_NETLIST
     while (branch_enabled(
@@ -818,15 +856,18 @@
   endtask
 
   function automatic bit histogram_branch_off_in(longint at);
+    /*verilator no_inline_task*/
     return histogram_branch_on.exists(at) && !histogram_branch_on[at];
   endfunction
 
   task automatic histogram_wake_event(int tag);
+    /*verilator no_inline_task*/
     sb.gen.push_directed(histogram_hits(WAKE_CCOL, 5));
     send_trigger(tag);
   endtask
 
   task automatic test_hist_gating_wake();
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     longint start;
     longint trigger_at;
@@ -951,6 +992,7 @@
   // ENABLE is cleared while the scan goes on. In the second round CLEAR
   // comes first and HIST_REGIONS is written while its walk waits or runs.
   task automatic histogram_in_flight_round(bit clear_first);
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     longint strobe;
     longint second;
@@ -1010,6 +1052,7 @@
   endtask
 
   task automatic test_hist_regions_clear_in_flight();
+    /*verilator no_inline_task*/
 `ifdef SBY_NETLIST
     tb_fail(
         "the hand-on cycles need the builder's output handshake, which the netlist does not keep");
@@ -1033,6 +1076,7 @@
   function automatic void histogram_split(histogram_region_t regions[$], int old_first,
                                           int new_first, ref histogram_counts_t delta,
                                           output int low, output int high);
+    /*verilator no_inline_task*/
     histogram_counts_t expected;
     int mismatch = 0;
     int row;
@@ -1074,6 +1118,7 @@
   endfunction
 
   task automatic test_hist_first_mid_scan();
+    /*verilator no_inline_task*/
     histogram_counts_t counts_before;
     histogram_counts_t counts_after;
     histogram_counts_t delta;
@@ -1157,6 +1202,7 @@
   // The region that finishes the event being sent is counted like any other,
   // so the histogram equals that of the decoded streams.
   task automatic test_hist_chip_clear();
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     histogram_counts_t want;
     int regions;
@@ -1237,6 +1283,7 @@
   // Nothing is lost or counted twice, so the histogram is that of the
   // decoded streams.
   task automatic test_hist_link_test();
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     int first_event;
     hist_wait_idle();
@@ -1259,6 +1306,7 @@
   endtask
 
   task automatic test_hist_lane_change();
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     int first_event;
     hist_wait_idle();
@@ -1292,12 +1340,14 @@
   localparam int FULL_FIRST = (4 - 1) * MATRIX_QROWS;  // ccol 4 and qrow 0 to 63 of ccol 5
 
   function automatic sby_tb_hit_set histogram_full_window();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits = histogram_hits(4, MATRIX_QROWS);
     merge(hits, histogram_hits(5, 64, 0, 63));
     return hits;
   endfunction
 
   task automatic histogram_read_sampled(int addr, longint sampled, output int id);
+    /*verilator no_inline_task*/
     longint now;
     align_commands(now);
     if (sampled - 4 < now)
@@ -1309,6 +1359,7 @@
   endtask
 
   task automatic histogram_reset_access(int cycles, int rows[]);
+    /*verilator no_inline_task*/
     longint start;
     longint first_cycle;
     longint sampled;
@@ -1389,6 +1440,7 @@
   // After a reset ENABLE is clear, so a scan counts nothing. Then a scan
   // with ENABLE must match the model and the decoded streams.
   task automatic histogram_after_reset(string what);
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     int first_event;
     histogram_watch_start();
@@ -1409,6 +1461,7 @@
   endtask
 
   task automatic test_hist_reset_mid_walk();
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     int rows[] = '{255, 200, 128, 64, 1};
     hist_wait_idle();
@@ -1428,6 +1481,7 @@
   endtask
 
   task automatic test_hist_reset_mid_scan();
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     int rows[] = '{255, 191, 100, 30, 2};
     hist_wait_idle();
@@ -1469,6 +1523,7 @@
   int histogram_counted[3];
 
   task automatic histogram_same_run(int kind);
+    /*verilator no_inline_task*/
     sby_tb_rng run_rng = new(seed * 977 + 5);
     longint start;
     int first_value = (kind == 0) ? 0 : DENSE_FIRST;
@@ -1508,6 +1563,7 @@
   endtask
 
   function automatic sby_tb_hit_set histogram_hits_from(sby_tb_rng rng, int ccol, int count);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits = new();
     for (int i = 0; i < count; i++)
     hits.add_region(ccol, rng.below(MATRIX_QROWS), 1 + rng.below('hFFFF), {rng.next(), rng.next()});
@@ -1515,6 +1571,7 @@
   endfunction
 
   task automatic test_hist_disabled_no_hold();
+    /*verilator no_inline_task*/
     int differ = -1;
     for (int kind = 0; kind < 3; kind++) histogram_same_run(kind);
     finish_checks();
@@ -1555,6 +1612,7 @@
   // Every row of the window holds a count. Reads that sample while a
   // clear's walk runs return 0 for any row, and each still steps HIST_ADDR.
   task automatic test_hist_read_during_walk();
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     longint start;
     longint strobe;
@@ -1658,6 +1716,7 @@
   localparam int PIPE_TO = 110;
 
   function automatic sby_tb_hit_set histogram_pipe_region();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits = new();
     bit [63:0] tot;
     for (int p = 0; p < 16; p++) tot[4*p+:4] = 4'(p);
@@ -1671,6 +1730,7 @@
 
   task automatic histogram_pipe_trial(int offset, bit data, int trial, output int value,
                                       output bit repeated);
+    /*verilator no_inline_task*/
     longint start;
     longint seen[$];
     int id;
@@ -1721,6 +1781,7 @@
   endtask
 
   task automatic test_hist_read_pipeline_exact();
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     histogram_region_t regions[$];
     int regions_read[int];
@@ -1885,6 +1946,7 @@
   endtask
 
   task automatic run_hist_meet_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "hist_regs": test_hist_regs();

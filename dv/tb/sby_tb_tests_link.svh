@@ -146,6 +146,7 @@
   always @(posedge tb_top.smp) if (link_watch) link_sample();
 
   task automatic link_begin();
+    /*verilator no_inline_task*/
     foreach (link_pd_before[l]) link_pd_before[l] = tb_top.lane_pd[l];
     link_distrib_before = link_distrib_enable();
     link_distrib_initial = link_distrib_before;
@@ -158,6 +159,7 @@
 
   // PATTERNS, FROM THE SPECIFICATION'S DEFINITIONS
   function automatic void link_gen_start(ref link_gen_t gen, input int code, input int word);
+    /*verilator no_inline_task*/
     gen.code = code;
     gen.word = word & 'hFFFF;
     gen.count = 0;
@@ -165,6 +167,7 @@
   endfunction
 
   function automatic bit [63:0] link_gen_next(ref link_gen_t gen);
+    /*verilator no_inline_task*/
     bit [63:0] block = '0;
     int n = 0;
     int m = 0;
@@ -203,6 +206,7 @@
 
   // The blocks the specification gives
   function automatic void link_self_check();
+    /*verilator no_inline_task*/
     link_gen_t gen;
     bit [63:0] block;
     link_gen_start(gen, LINK_PRBS7, 0);
@@ -216,26 +220,31 @@
   endfunction
 
   function automatic bit [63:0] link_start_block(int code, int word);
+    /*verilator no_inline_task*/
     return {8'(BLOCK_TEST_START), 37'h0, 3'(code), 16'(word)};
   endfunction
 
   function automatic bit [63:0] link_marker(int format_reg, int lane_code);
+    /*verilator no_inline_task*/
     return {8'(BLOCK_FORMAT), 49'h0, 2'(lane_code), 5'(format_reg)};
   endfunction
 
   // HELPERS
   function automatic bit link_is(link_block_t block, int kind);
+    /*verilator no_inline_task*/
     return block.ctrl && block.data[63:56] == 8'(kind);
   endfunction
 
   // Index of the first block of the kind from index from, or -1
   function automatic int link_find(int lane, int from, int kind);
+    /*verilator no_inline_task*/
     for (int i = from; i < link_seen[lane].size(); i++)
       if (link_is(link_seen[lane][i], kind)) return i;
     return -1;
   endfunction
 
   function automatic string link_str(int lane, int index);
+    /*verilator no_inline_task*/
     link_block_t block = link_seen[lane][index];
     return $sformatf("%0d:%016h presented from cycle %0d, taken %0d", block.ctrl, block.data,
                      block.first, block.taken);
@@ -245,6 +254,7 @@
   // compared with the pattern of the latest test-start block, and one that
   // differs in bit 63 alone is returned as a flip.
   function automatic int link_walk(int lane, int first, ref int starts[$], ref int flips[$]);
+    /*verilator no_inline_task*/
     link_gen_t gen;
     link_block_t block;
     bit [63:0] expected;
@@ -283,6 +293,7 @@
   endfunction
 
   task automatic link_write(int addr, int data, output longint held_from);
+    /*verilator no_inline_task*/
     int count = link_writes.size();
     cmd_write(addr, data);
     wait_cmds();
@@ -293,6 +304,7 @@
 
   // A read whose block goes out after the test, checked by the caller
   task automatic link_read_later(int addr, output int id);
+    /*verilator no_inline_task*/
     id = sb.next_read_id;
     cmd_read(addr);
     wait_cmds();
@@ -300,12 +312,14 @@
   endtask
 
   function automatic void link_read_check(int id, int expected, string what);
+    /*verilator no_inline_task*/
     if (!sb.read_value.exists(id)) tb_fail($sformatf("%s got no read-back block", what));
     if (sb.read_value[id] != expected)
       tb_fail($sformatf("%s reads 0x%04h, expected 0x%04h", what, sb.read_value[id], expected));
   endfunction
 
   function automatic bit link_distrib_on_between(longint from, longint to);
+    /*verilator no_inline_task*/
     bit state = link_distrib_initial;
     foreach (link_distrib_cycle[i]) begin
       if (link_distrib_cycle[i] > to) break;
@@ -316,6 +330,7 @@
   endfunction
 
   function automatic longint link_distrib_first_on(longint from);
+    /*verilator no_inline_task*/
     if (link_distrib_on_between(from, from)) return from;
     foreach (link_distrib_cycle[i])
       if (link_distrib_cycle[i] > from && link_distrib_value[i]) return link_distrib_cycle[i];
@@ -324,6 +339,7 @@
 
   // First cycle after from in which o_lane_pd changed to value, or -1
   function automatic longint link_pd_edge(int lane, longint from, bit value);
+    /*verilator no_inline_task*/
     foreach (link_pd_cycle[lane][i])
       if (link_pd_cycle[lane][i] > from && link_pd_value[lane][i] == value)
         return link_pd_cycle[lane][i];
@@ -332,10 +348,12 @@
 
   // Serializer of one lane holds its ready low
   task automatic link_hold(int lane, bit hold);
+    /*verilator no_inline_task*/
     ser_hold_lane[lane] = hold;
   endtask
 
   function automatic int link_event_block(int event_index);
+    /*verilator no_inline_task*/
     int block = 0;
     foreach (sb.stream_first[s]) begin
       if (sb.stream_first[s] + sb.stream_events[s] > event_index) return block;
@@ -346,6 +364,7 @@
   endfunction
 
   task automatic link_four_lanes();
+    /*verilator no_inline_task*/
     reg_write(ADDR_LANES, 2);
     sb.gen.push_empty(1);
     send_trigger('hF4);
@@ -357,6 +376,7 @@
   // marker, with no change and no flip, and returns the marker's index
   function automatic int link_plain_test(int lane, int start, int code, int word,
                                          bit [63:0] marker_block, longint stop_at);
+    /*verilator no_inline_task*/
     int starts[$];
     int flips[$];
     int marker;
@@ -399,6 +419,7 @@
   // format in effect.
   task automatic link_idle_round(int code, int test_lanes, int format_lanes, int word,
                                  ref string summary);
+    /*verilator no_inline_task*/
     int first[LANE_PORTS];
     bit was_down[LANE_PORTS];
     longint start_at;
@@ -523,6 +544,7 @@
   endtask
 
   task automatic test_link_start_stop_idle();
+    /*verilator no_inline_task*/
     string summary = "";
     link_begin();
     reg_write(ADDR_LINK_WORD, 'h5A3C);
@@ -545,6 +567,7 @@
   // The test stops once the window closes, so the measurement's final
   // drain sees the events that waited behind it.
   task automatic test_link_power_prbs31();
+    /*verilator no_inline_task*/
     longint start_at;
     real enabled = 0.0;
     int refused = 0;
@@ -580,6 +603,7 @@
   // The serializers hold the stream's blocks while LINK_TEST is written,
   // 64 triggers wait and four reads queue behind the test.
   task automatic test_link_in_stream();
+    /*verilator no_inline_task*/
     longint start_at;
     longint stop_at;
     longint test_begin = -1;
@@ -668,6 +692,7 @@
   // Four lanes are in effect and lane 2's serializer holds a block of the
   // stream when LANES = 1 is written and the test starts on lane 0 alone.
   task automatic test_link_held_block();
+    /*verilator no_inline_task*/
     longint start_at;
     longint stop_at;
     int first[LANE_PORTS];
@@ -731,6 +756,7 @@
   // lane 2's full framer cannot take its marker. It starts only once that
   // marker is queued, which needs a take on lane 2.
   task automatic test_link_restart_held();
+    /*verilator no_inline_task*/
     longint start_at;
     longint stop_at;
     longint restart_at;
@@ -817,6 +843,7 @@
   // Two lanes are in effect and the test runs on four. Lane 3 is held
   // across the stop, and the data lanes must not wait for it.
   task automatic test_link_outside_format();
+    /*verilator no_inline_task*/
     longint start_at;
     longint stop_at;
     longint latency;
@@ -910,6 +937,7 @@
   // after the cycle A in which the register holds the write, once per set
   // flag. Predicted here from the cycles seen on the lanes.
   function automatic bit link_flip_expected(int lane, int index, longint injects[$]);
+    /*verilator no_inline_task*/
     longint previous = link_seen[lane][index-1].first;
     foreach (injects[i])
       if (injects[i] >= previous && injects[i] < link_seen[lane][index].first) return 1;
@@ -917,6 +945,7 @@
   endfunction
 
   task automatic test_link_inject_held();
+    /*verilator no_inline_task*/
     longint start_at;
     longint stop_at;
     longint change_at;
@@ -1064,6 +1093,7 @@
 
   // LINK_WORD AND PATTERN CHANGES
   task automatic test_link_change_stalls();
+    /*verilator no_inline_task*/
     longint start_at;
     longint changes[$];
     longint at;
@@ -1160,6 +1190,7 @@
 
   // LANES WRITTEN DURING A TEST
   task automatic test_link_lanes_write();
+    /*verilator no_inline_task*/
     longint start_at;
     longint stop_at;
     longint written;
@@ -1215,6 +1246,7 @@
 
   // CLEAR DURING A TEST
   task automatic test_link_clear();
+    /*verilator no_inline_task*/
     longint start_at;
     longint stop_at;
     longint test_end = 0;
@@ -1286,6 +1318,7 @@
   // The access follows the reset the way the other reset tests place it:
   // sync in the first cycle, then the commands.
   task automatic link_reset_round(int cycles, int code, ref string summary);
+    /*verilator no_inline_task*/
     int first[LANE_PORTS];
     int ids[2];
     int start;
@@ -1339,6 +1372,7 @@
   endtask
 
   task automatic test_link_reset();
+    /*verilator no_inline_task*/
     longint start_at;
     string summary = "";
     link_begin();
@@ -1362,6 +1396,7 @@
 
   // READ-BACK QUEUE FULL DURING A TEST
   task automatic test_link_readback_full();
+    /*verilator no_inline_task*/
     longint start_at;
     longint stop_at;
     int addrs[] = '{
@@ -1402,6 +1437,7 @@
 
   // STOP BEFORE THE TEST-START BLOCK IS TAKEN
   task automatic test_link_stop_before_start();
+    /*verilator no_inline_task*/
     longint start_at;
     longint stop_at;
     int first[LANE_PORTS];
@@ -1468,6 +1504,7 @@
   // written and one more stream brings the change, all behind held
   // serializers. LINK_TEST is written while the markers cannot be queued.
   task automatic test_link_start_meets_markers();
+    /*verilator no_inline_task*/
     longint start_at;
     longint stop_at;
     int first[LANE_PORTS];
@@ -1525,6 +1562,7 @@
   endtask
 
   task automatic run_link_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "link_start_stop_idle": test_link_start_stop_idle();

@@ -11,15 +11,18 @@
   localparam int PATTERN_COUNTER = 7;
 
   function automatic bit [LANE_PORTS-1:0] lane_mask(int lane_code);
+    /*verilator no_inline_task*/
     return (lane_code == 0) ? 4'b0001 : (lane_code == 1) ? 4'b0011 : 4'b1111;
   endfunction
 
   function automatic longint link_test_from();
+    /*verilator no_inline_task*/
     return sb.value_from[ADDR_LINK_TEST][$];
   endfunction
 
   // One stream after the LANES write puts the lane count in effect
   task automatic link_lanes(int lane_code);
+    /*verilator no_inline_task*/
     reg_write(ADDR_LANES, lane_code);
     sb.gen.push_directed(region_set(1 + test_rng.below(48), test_rng.below(180), 4));
     send_trigger(test_rng.below(256));
@@ -29,6 +32,7 @@
   endtask
 
   task automatic link_wait_blocks(bit [LANE_PORTS-1:0] lanes, int count);
+    /*verilator no_inline_task*/
     longint start = cycle;
     bit done = 0;
     while (!done) begin
@@ -50,6 +54,7 @@
   endtask
 
   task automatic link_wait_starts(bit [LANE_PORTS-1:0] lanes, int count);
+    /*verilator no_inline_task*/
     longint start = cycle;
     bit done = 0;
     while (!done) begin
@@ -63,6 +68,7 @@
 
   // Every test lane presents its start block in S + 2 on an idle chip
   task automatic link_start(bit [LANE_PORTS-1:0] lanes, int code);
+    /*verilator no_inline_task*/
     longint from;
     link.reset_counts();
     reg_write(ADDR_LINK_TEST, code);
@@ -82,6 +88,7 @@
   // On an idle chip each test lane presents its marker right after the
   // serializer takes the pattern block presented in T + 1
   task automatic link_stop(bit [LANE_PORTS-1:0] lanes);
+    /*verilator no_inline_task*/
     longint stop;
     longint start;
     bit done;
@@ -113,12 +120,14 @@
 
   // A few events after the test, dealt again from lane 0
   task automatic link_traffic();
+    /*verilator no_inline_task*/
     sb.gen.occupancy = 1e-4;
     send_triggers(6, 3, 40);
     drain();
   endtask
 
   function automatic void link_report(string label, bit [LANE_PORTS-1:0] lanes);
+    /*verilator no_inline_task*/
     string text = "";
     for (int l = 0; l < LANE_PORTS; l++)
     if (lanes[l])
@@ -137,6 +146,7 @@
 
   // EVERY PATTERN ON ONE LANE COUNT
   task automatic test_link_patterns(int lane_code);
+    /*verilator no_inline_task*/
     bit [LANE_PORTS-1:0] lanes = lane_mask(lane_code);
     int word;
     int total[LANE_PORTS] = '{default: 0};
@@ -171,6 +181,7 @@
 
   // INJECT
   task automatic test_link_inject();
+    /*verilator no_inline_task*/
     bit [LANE_PORTS-1:0] lanes = lane_mask(1);
     longint first;
     longint stop;
@@ -243,6 +254,7 @@
   // A change made with INJECT set makes no flip. A LINK_WORD write during
   // another pattern shows only in the next start block.
   task automatic test_link_pattern_change();
+    /*verilator no_inline_task*/
     bit [LANE_PORTS-1:0] lanes = lane_mask(2);
     int codes[] = '{PATTERN_PRBS23, PATTERN_PRBS15 | LINK_INJECT, PATTERN_COUNTER};
     link_lanes(2);
@@ -274,6 +286,7 @@
 
   // LINK_WORD WRITES DURING A FIXED-WORD TEST
   task automatic test_link_word_change();
+    /*verilator no_inline_task*/
     bit [LANE_PORTS-1:0] lanes = lane_mask(2);
     link_lanes(2);
     ser_stall_percent = LINK_STALL_PERCENT;
@@ -315,6 +328,7 @@
   endtask
 
   task automatic run_link_pattern_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "link_patterns_one_lane": test_link_patterns(0);

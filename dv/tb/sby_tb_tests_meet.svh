@@ -6,17 +6,20 @@
   // The hold is changed just after a clock edge, so the serializer models
   // see it at the next falling edge whatever order the processes run in.
   task automatic hold_lanes(bit hold);
+    /*verilator no_inline_task*/
     next_cycle();
     ser_hold = hold;
   endtask
 
   // Earliest cycle from the given one in which lane 0 may raise ready
   function automatic longint lane0_slot(longint from);
+    /*verilator no_inline_task*/
     longint phase = longint'(tb_top.g_lane[0].u_serializer.phase);
     return from + (phase - from % 4 + 4) % 4;
   endfunction
 
   task automatic wait_data_blocks(int count, string what);
+    /*verilator no_inline_task*/
     longint start = cycle;
     while (reasm.data_seen < count) begin
       @(negedge i_clk);
@@ -34,6 +37,7 @@
 
   task automatic readback_meet_trial(int offset, int limit_value, ref int dropped_total,
                                      output bit taken);
+    /*verilator no_inline_task*/
     int fill_addrs[FILL_READS] = '{
         ADDR_FORMAT,
         ADDR_LANES,
@@ -125,6 +129,7 @@
   endtask
 
   task automatic test_readback_full_meet();
+    /*verilator no_inline_task*/
     int offsets[$];
     bit outcome[$];
     bit taken;
@@ -176,6 +181,7 @@
   // The count is the data taken since then plus the held framer. With
   // relative set, the new value is the count plus the given period.
   task automatic service_write_trial(int held_after, int period_given, bit relative);
+    /*verilator no_inline_task*/
     sby_tb_hit_set big;
     int period;
     int gap;
@@ -243,6 +249,7 @@
   task automatic timeout_write_trial(int old_timeout, int new_timeout, int write_at, int answer_at,
                                      ref int timeouts, ref int indices[$], ref bit expect_cut[$],
                                      ref string summary);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int index;
     int idle;
@@ -326,6 +333,7 @@
   // the column read of the next event waits for free slots. Lowering the
   // watermark to zero must let the read go at once.
   task automatic watermark_write_trial(output int held_index, output int waiting_index);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     longint previous_read;
     longint start;
@@ -377,6 +385,7 @@
   endtask
 
   task automatic test_write_meets_wait();
+    /*verilator no_inline_task*/
     int timeouts = 0;
     int indices[$];
     bit expect_cut[$];
@@ -438,6 +447,7 @@
   // sampling d cycles after its strobe. The read and the trigger share the
   // command port, so d = -3 to 1 cannot be reached.
   task automatic strobe_window_trials(ref string summary);
+    /*verilator no_inline_task*/
     int offsets[] = '{-7, -6, -5, -4, 2, 3, 4, 5, 6, 7};
     int ids[$];
     longint sampled[$];
@@ -548,6 +558,7 @@
 
   task automatic retire_trial(int decided, int first_read, ref int ids[$], ref int offsets[$],
                               output int outcome);
+    /*verilator no_inline_task*/
     int first;
     int first_outcome;
     int first_id;
@@ -617,6 +628,7 @@
   endtask
 
   task automatic test_in_flight_meets_trigger();
+    /*verilator no_inline_task*/
     int ids[$];
     int offsets[$];
     int value_at[int];
@@ -701,6 +713,7 @@
   endtask
 
   task automatic run_meet_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "readback_full_meet": test_readback_full_meet();

@@ -68,6 +68,7 @@
   } clear_trial_t;
 
   task automatic clear_end_trial(int delay, ref clear_trial_t trials[$]);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     clear_trial_t trial;
     longint previous = unit_clear_cycle;
@@ -104,6 +105,7 @@
   // Checks one trial against the rules of the clear, returns what it reached
   task automatic check_clear_trial(clear_trial_t trial, output bit met, output bit closed,
                                    output bit after_last, ref string summary);
+    /*verilator no_inline_task*/
     sent_slot_t mine[$];
     sent_slot_t sent_before[$];
     sent_slot_t sent_after[$];
@@ -251,6 +253,7 @@
   endtask
 
   task automatic test_clear_event_end();
+    /*verilator no_inline_task*/
     clear_trial_t trials[$];
     bit met;
     bit closed;
@@ -303,16 +306,19 @@
   always @(posedge tb_top.smp) if (tb_top.rst_n && tb_top.col_stat_valid[9]) ccol10_answer = cycle;
 
   function automatic int timeout_in_force(int old_timeout, int new_timeout, int write_at, int k);
+    /*verilator no_inline_task*/
     return (k < write_at) ? old_timeout : new_timeout;
   endfunction
 
   function automatic int timeout_miss(int old_timeout, int new_timeout, int write_at);
+    /*verilator no_inline_task*/
     for (int k = 1; k < 1024; k++)
     if (k >= timeout_in_force(old_timeout, new_timeout, write_at, k)) return k;
     return -1;
   endfunction
 
   function automatic int timeout_last_taken(int old_timeout, int new_timeout, int write_at);
+    /*verilator no_inline_task*/
     int miss = timeout_miss(old_timeout, new_timeout, write_at);
     return (miss == timeout_in_force(old_timeout, new_timeout, write_at, miss)) ? miss : miss - 1;
   endfunction
@@ -320,6 +326,7 @@
   task automatic timeout_edge_trial(int old_timeout, int new_timeout, int write_at, bit late,
                                     ref int timeouts, ref int indices[$], ref bit expect_cut[$],
                                     ref string summary);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int index;
     int idle;
@@ -432,6 +439,7 @@
   endtask
 
   task automatic test_timeout_write_exact();
+    /*verilator no_inline_task*/
     int timeouts = 0;
     int indices[$];
     bit expect_cut[$];
@@ -490,6 +498,7 @@
   // so the read of ccol 4 for the next event waits. Its event also has
   // regions in ccol 30, which are read at once.
   task automatic watermark_wait_setup(int tag, output int held_index, output int waiting_index);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     longint previous_read;
     longint start;
@@ -526,6 +535,7 @@
   // after the write is applied. With raise set, the watermark is first raised
   // to 512 and the read must wait through it.
   task automatic watermark_lower_trial(int tag, bit raise, ref string summary);
+    /*verilator no_inline_task*/
     int held_index;
     int waiting_index;
     longint previous_read;
@@ -571,6 +581,7 @@
   endtask
 
   task automatic test_watermark_write_exact();
+    /*verilator no_inline_task*/
     string summary = "";
 
     watermark_lower_trial('h51, 0, summary);
@@ -587,6 +598,7 @@
   // backlog on one held lane with count data blocks dealt since the last
   // read-back block, and the raise must make it wait for the new period.
   task automatic service_raise_trial(int old_period, int held_after, int new_period);
+    /*verilator no_inline_task*/
     sby_tb_hit_set big;
     int gap;
     int value;
@@ -652,6 +664,7 @@
   endtask
 
   task automatic test_service_period_raise();
+    /*verilator no_inline_task*/
     service_raise_trial(10, 5, 11);
     service_raise_trial(10, 5, 12);
     service_raise_trial(10, 4, 30);
@@ -684,12 +697,14 @@
   localparam int RING_ENTRIES = EOC_GROUP_CAPACITY - EOC_SHOWN_FREE;
 
   function automatic int free_count_of(int count);
+    /*verilator no_inline_task*/
     int rows = (count > RING_ENTRIES) ? (count - RING_ENTRIES + 1) / 2 : 0;
     return (2 * rows > EOC_SHOWN_FREE) ? 0 : EOC_SHOWN_FREE - 2 * rows;
   endfunction
 
   // Lanes held, the builder held, and a segment of count regions stored in group 0
   task automatic store_segment(int count, int tag);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int stored_index;
     longint start;
@@ -721,6 +736,7 @@
   endtask
 
   task automatic watermark_free_trial(int count, int above, ref string summary);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int waiting_index;
     int free_count;
@@ -806,6 +822,7 @@
 
   // The open segment starts a new row, and its single region counts one
   function automatic int racing_free_count(int stored_free, longint beats[$], longint at);
+    /*verilator no_inline_task*/
     int regions = 0;
     foreach (beats[i]) if (beats[i] <= at - 2) regions++;
     return stored_free - 2 * ((regions + 1) / 2) + regions % 2;
@@ -815,6 +832,7 @@
   // so the read of ccol 2 is first compared in the cycle of that beat.
   function automatic longint racing_read(int stored_free, longint beats[$], int watermark,
                                          longint applied, longint last);
+    /*verilator no_inline_task*/
     int in_force;
     for (longint at = beats[$]; at <= last; at++) begin
       in_force = (at >= applied) ? watermark : stored_free;
@@ -824,12 +842,14 @@
   endfunction
 
   function automatic string from_t(longint offset);
+    /*verilator no_inline_task*/
     if (offset == 0) return "t";
     return $sformatf("t %s %0d", (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset);
   endfunction
 
   task automatic watermark_beat_trial(int watermark, int offset, int tag, ref string summary,
                                       ref string failures);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int stored_free;
     int idle;
@@ -917,6 +937,7 @@
   endtask
 
   task automatic test_watermark_raise();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     int held_index;
     int waiting_index;
@@ -1026,6 +1047,7 @@
   endtask
 
   task automatic run_meet_exact_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "clear_event_end": test_clear_event_end();

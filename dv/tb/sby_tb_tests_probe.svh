@@ -75,6 +75,7 @@
 
   // PREDICTION FROM THE RULE
   function automatic int timeout_at(longint at);
+    /*verilator no_inline_task*/
     int value = sb.value_held[ADDR_COL_TIMEOUT][0];
     foreach (sb.value_from[ADDR_COL_TIMEOUT][i])
       if (sb.value_from[ADDR_COL_TIMEOUT][i] <= at) value = sb.value_held[ADDR_COL_TIMEOUT][i];
@@ -84,6 +85,7 @@
   // First cycle in which a wait from start has missed, or -1 when the
   // answer or beat in answer_at is taken
   function automatic longint wait_miss(longint start, longint answer_at);
+    /*verilator no_inline_task*/
     int bound;
     int waited;
     for (longint at = start + 1; at <= start + 1024; at++) begin
@@ -97,6 +99,7 @@
   endfunction
 
   function automatic longint younger_abort(longint miss, longint older_aborts[$]);
+    /*verilator no_inline_task*/
     longint at = miss;
     bit taken = 1;
     while (taken) begin
@@ -108,11 +111,13 @@
   endfunction
 
   function automatic longint probe_of(int itagl);
+    /*verilator no_inline_task*/
     foreach (group0_probes[i]) if (group0_probes[i].itagl == itagl) return group0_probes[i].cycle;
     return -1;
   endfunction
 
   function automatic longint answer_of(int column, int itagl);
+    /*verilator no_inline_task*/
     foreach (group0_answers[i])
       if (group0_answers[i].column == column && group0_answers[i].itagl == itagl)
         return group0_answers[i].cycle;
@@ -120,6 +125,7 @@
   endfunction
 
   function automatic longint beat_of(int column, int itagl, int number);
+    /*verilator no_inline_task*/
     int count = 0;
     foreach (group0_beats[i])
       if (group0_beats[i].column == column && group0_beats[i].itagl == itagl) begin
@@ -130,6 +136,7 @@
   endfunction
 
   function automatic longint last_beat_of(int itagl);
+    /*verilator no_inline_task*/
     longint last = -1;
     foreach (group0_beats[i]) if (group0_beats[i].itagl == itagl) last = group0_beats[i].cycle;
     return last;
@@ -137,6 +144,7 @@
 
   function automatic void add_abort(ref expected_abort_t expected[$], input longint at,
                                     input int column, input int itagl, input string what);
+    /*verilator no_inline_task*/
     expected_abort_t entry;
     entry.cycle  = at;
     entry.column = column;
@@ -146,6 +154,7 @@
   endfunction
 
   function automatic string abort_list(bus_event_t aborts[$], longint origin);
+    /*verilator no_inline_task*/
     string text = "";
     foreach (aborts[i])
       text = {
@@ -164,6 +173,7 @@
   // Every abort seen since first_abort is expected, in its cycle, and no other
   task automatic check_aborts(string label, int first_abort, expected_abort_t expected[$],
                               longint origin, ref string summary);
+    /*verilator no_inline_task*/
     bus_event_t seen[$];
     bus_event_t wanted[$];
     bus_event_t entry;
@@ -227,6 +237,7 @@
   endtask
 
   function automatic expected_event_t event_expect(int index, bit truncated, string what);
+    /*verilator no_inline_task*/
     expected_event_t entry;
     entry.index = index;
     entry.truncated = truncated;
@@ -237,6 +248,7 @@
   // Regions of the cut ccols are a prefix of the given length, every other
   // region arrives
   task automatic check_pair_event(expected_event_t expect_event);
+    /*verilator no_inline_task*/
     sby_tb_trigger trig = sb.accepted[expect_event.index];
     int kept_so_far[int];
     int allowed;
@@ -282,6 +294,7 @@
   task automatic younger_pair_trial(pair_kind_e kind, int younger_answer, string label,
                                     ref int timeouts, ref expected_event_t events[$],
                                     ref string summary);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits;
     expected_abort_t expected[$];
     expected_event_t older_event;
@@ -503,6 +516,7 @@
   endtask
 
   task automatic test_probe_younger_abort();
+    /*verilator no_inline_task*/
     expected_event_t events[$];
     int timeouts = 0;
     string summary = "";
@@ -532,6 +546,7 @@
   endtask
 
   task automatic run_probe_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "probe_younger_abort": test_probe_younger_abort();

@@ -32,6 +32,7 @@
   end
 
   function automatic int columns_with_hits(sby_tb_trigger trig, int group);
+    /*verilator no_inline_task*/
     bit [MATRIX_CCOLS-1:0] seen = '0;
     int count = 0;
     foreach (trig.regions[i])
@@ -43,6 +44,7 @@
   // A window starts on idle groups and needs fewer slots than the buffer shows
   // above the watermark, so no read waits for the output.
   task automatic pace_window();
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits[PACE_TRIGGERS];
     sby_tb_region_t regions[$];
     sby_tb_trigger trig;
@@ -110,6 +112,7 @@
   endtask
 
   task automatic test_readout_pace();
+    /*verilator no_inline_task*/
     longint all_cycles = 0;
     longint all_bounds = 0;
     string  failures;
@@ -147,6 +150,7 @@
 
   // PAYLOAD UTILIZATION OF SINGLE CLUSTER SIZES
   function automatic sby_tb_hit_set single_size_hits(int size, bit along_eta);
+    /*verilator no_inline_task*/
     int sizes[] = '{size};
     real mean_clusters = 1e-3 * real'(MATRIX_ROWS * MATRIX_COLS) / real'(size);
     int clusters = int'($floor(mean_clusters));
@@ -155,6 +159,7 @@
   endfunction
 
   task automatic test_utilization_single_sizes();
+    /*verilator no_inline_task*/
     int sizes[] = '{1, 2, 3, 5, 10};
     longint window_start[$];
     longint window_end[$];
@@ -241,6 +246,7 @@
   // IN_FLIGHT on both sides of the LANES write, and a trigger between them
   // must be refused.
   task automatic test_lane_change_64();
+    /*verilator no_inline_task*/
     int codes[] = '{0, 2};  // four lanes to one, then one to four
     int first;
     int decoded;
@@ -324,6 +330,7 @@
 
   task automatic clear_round(int lane_code, bit released, int delay, output int first,
                              output int read_id, output int after);
+    /*verilator no_inline_task*/
     sby_tb_hit_set big;
     int records;
 
@@ -370,6 +377,7 @@
   endtask
 
   task automatic test_clear_busy_units();
+    /*verilator no_inline_task*/
     int after_trigger[] = '{6, 8, 10, 13, 17, 24, 40, 70, 120};
     int after_release[] = '{0, 1, 2, 3, 4, 5, 6, 8, 11, 16, 24, 40};
     int delays[$];
@@ -440,6 +448,7 @@
   endtask
 
   task automatic run_review_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "readout_pace": test_readout_pace();

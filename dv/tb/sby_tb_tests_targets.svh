@@ -34,6 +34,7 @@
 
   // Clusters along phi (one row) or eta (one column) at random centres
   function automatic sby_tb_hit_set line_clusters(int clusters, int sizes[], bit along_eta);
+    /*verilator no_inline_task*/
     sby_tb_hit_set hits = new();
     int size;
     int row;
@@ -51,6 +52,7 @@
   endfunction
 
   function automatic int region_count(sby_tb_hit_set hits);
+    /*verilator no_inline_task*/
     sby_tb_region_t regions[$];
     hits.to_regions(regions);
     return regions.size();
@@ -60,6 +62,7 @@
   // Triggers keep between 16 and 40 events outstanding, so the builder
   // always has complete events waiting while the window runs.
   task automatic encoder_window(sby_tb_format_t fmt, bit along_eta, ref string failures);
+    /*verilator no_inline_task*/
     int sizes[] = '{2, 3, 5, 10};
     int clusters = 36;
     int window = 4000;
@@ -131,6 +134,7 @@
   endtask
 
   task automatic test_encoder_rate();
+    /*verilator no_inline_task*/
     longint decoded_regions = 0;
     string failures = "";
     sby_tb_format_t fmt;
@@ -163,6 +167,7 @@
 
   // CLOCK-ENABLED FLOPS WITH FOUR LANES
   task automatic test_power_low_occ_four_lanes();
+    /*verilator no_inline_task*/
     power_measure(1e-6, 2, 1'b1);
     if (reasm.active_lanes != 4) tb_fail($sformatf("%0d lanes active", reasm.active_lanes));
   endtask
@@ -171,6 +176,7 @@
   // Most events are empty at this occupancy, so every point draws events
   // until it holds MIN_HIT_EVENTS with hits. Both modes get the same events.
   task automatic test_tree_vs_plain_low_occ();
+    /*verilator no_inline_task*/
     real occupancy = 1e-6;
     int sizes[] = '{2, 3, 5, 10};
     int first[4][2];
@@ -251,6 +257,7 @@
   // retires. The first round uses ITAGLs 0 to 63 on one lane, the second
   // 64 to 127 on four lanes.
   task automatic test_in_flight_held();
+    /*verilator no_inline_task*/
     int lane_codes[] = '{0, 2};
     int first_outcome;
     int read_id;
@@ -328,6 +335,7 @@
   endtask
 
   task automatic run_target_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "encoder_rate": test_encoder_rate();
