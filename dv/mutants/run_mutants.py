@@ -196,7 +196,8 @@ def single(row):
 # Every mutant of a testbench whose line is one whole statement, condition or port
 # connection goes into one copy behind a run-time select. The copy must pass each
 # named test with no mutant selected before its kills count.
-def schema(top, rows):
+def schema_plan(top, rows):
+    """Edits the copy and sorts the rows into placed, rest and gone, without building."""
     work = os.path.join(OUT, f"schema_{top}")
     copy_tree(work)
     files = bench_of(rows[0]["test"])[1]
@@ -216,19 +217,22 @@ def schema(top, rows):
         used.add(row["line"])
         lines[row["line"] - 1] = mutate_line(lines[row["line"] - 1], text)
         placed.append((row, number))
-    if not placed:
-        return [], rest, gone, []
-    for path, (lines, _) in edits.items():
-        with open(os.path.join(work, path), "w") as handle:
-            handle.write("\n".join(lines))
-    with open(os.path.join(work, "sby_mutant_pkg.sv"), "w") as handle:
-        handle.write(SELECT_PKG)
-    with open(os.path.join(work, "sby_mutant.c"), "w") as handle:
-        handle.write(SELECT_C)
+    if placed:
+        for path, (lines, _) in edits.items():
+            with open(os.path.join(work, path), "w") as handle:
+                handle.write("\n".join(lines))
+        with open(os.path.join(work, "sby_mutant_pkg.sv"), "w") as handle:
+            handle.write(SELECT_PKG)
+        with open(os.path.join(work, "sby_mutant.c"), "w") as handle:
+            handle.write(SELECT_C)
+    return work, files, placed, rest, gone
+
+
+def schema_build(work, top, files, placed):
     if not build(work, top, files, ("sby_mutant_pkg.sv", "sby_mutant.c")):
         note = f"schema build of {top} failed, see {work}/build.log, so its mutants build one by one"
-        return [], rest + [row for row, _ in placed], gone, [note]
-    return [(work, top, row, number) for row, number in placed], rest, gone, []
+        return [], [row for row, _ in placed], [], [note]
+    return [(work, top, row, number) for row, number in placed], [], [], []
 
 
 def baseline(work, top, test, seed):
@@ -314,19 +318,27 @@ def main():
         if ident not in {row["id"] for row in read_rows()}:
             problems.append(f"{WAIVED} names {ident}, which is not in {TABLE}")
 
-    benches = {}
+    benches, proofs = {}, []
+    for row in rows:
+        if row["id"] in waived:
+            proofs.append(row)
+        elif row["test"] not in active:
+            results.append(f"SKIP {row['id']}: {row['test']} is not yet an active mutant test")
+        else:
+            benches.setdefault(bench_of(row["test"])[0], []).append(row)
+
     with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
         pending = set()
-        for row in rows:
-            if row["id"] in waived:
-                pending.add(pool.submit(proof, row, waived[row["id"]]))
-            elif row["test"] not in active:
-                results.append(f"SKIP {row['id']}: {row['test']} is not yet an active mutant test")
-            else:
-                benches.setdefault(bench_of(row["test"])[0], []).append(row)
-        # The top-level copy takes longest to build, so it starts first
+
+        # The top-level copies take longest to build, so they start first, and a
+        # mutant that cannot go behind the select builds beside its schema copy.
         for top in sorted(benches, key=lambda name: name != "tb_top"):
-            pending.add(pool.submit(schema, top, benches[top]))
+            work, files, placed, rest, gone = schema_plan(top, benches[top])
+            results += gone
+            if placed:
+                pending.add(pool.submit(schema_build, work, top, files, placed))
+            pending |= {pool.submit(single, row) for row in rest}
+        pending |= {pool.submit(proof, row, waived[row["id"]]) for row in proofs}
 
         # A schema build queues the runs of its tests with no mutant selected, and the
         # mutant runs of a test follow once that test has passed every seed there.
