@@ -49,13 +49,16 @@ $(BUILD)/model/test_model: dv/model/test_model.c dv/model/sby_model.c dv/model/s
 
 test-model: $(BUILD)/model/test_model
 
-# A build that fails shows up as the failure of each of its tests.
+# A build that fails shows up as the failure of each of its tests. The tests of a
+# model start as soon as it is built, while the other models are still building.
 $(BUILD)/test.done: $(TEST_SOURCES) | test-model flop-check
-	@rm -f $@
-	@$(MAKE) --no-print-directory -k -j$(BUILD_JOBS) cov-builds || true
+	@rm -f $@ $(COV)/builds.finished $(COV)/top/*.finished $(COV)/unit/*/*.finished
 	@$(MAKE) --no-print-directory SIM_DIR=$(COV) COV_DAT=$(COV)/dat test-list
 	@rm -rf $(COV)/dat && mkdir -p $(COV)/dat
-	@./dv/run_tests.sh $(BUILD)/tests.list dv/tests/known_failures.txt >$(BUILD)/test_report.txt || true
+	@{ $(MAKE) --no-print-directory -k -j$(BUILD_JOBS) cov-builds; touch $(COV)/builds.finished; } & \
+	  MODEL_WAIT=$(COV)/ ./dv/run_tests.sh $(BUILD)/tests.list dv/tests/known_failures.txt \
+	  >$(BUILD)/test_report.txt || true; \
+	  wait
 	@touch $@
 
 define unit_build
@@ -68,10 +71,13 @@ build-unit-$(1):
 
 build-cov-unit-$(1):
 	@mkdir -p $(COV)/unit/$(1)
+	@rm -f $(COV)/unit/$(1)/Vtb_$(1)
 	@echo "building tb_$(1) for coverage"
 	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -Mdir $(COV)/unit/$(1) -f $(SIM_F) -f dv/unit/$(1)/files.f \
 	  --top-module tb_$(1) >$(COV)/unit_$(1).build.log 2>&1 \
-	  || { echo "build of tb_$(1) failed, see $(COV)/unit_$(1).build.log"; tail -20 $(COV)/unit_$(1).build.log; exit 1; }
+	  || { echo "build of tb_$(1) failed, see $(COV)/unit_$(1).build.log"; tail -20 $(COV)/unit_$(1).build.log; \
+	       touch $(COV)/unit/$(1)/Vtb_$(1).finished; exit 1; }
+	@touch $(COV)/unit/$(1)/Vtb_$(1).finished
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_build,$(u))))
 
@@ -84,15 +90,19 @@ build-top:
 
 build-cov-top:
 	@mkdir -p $(COV)/top
+	@rm -f $(COV)/top/Vtb_top
 	@echo "building tb_top for coverage"
 	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -Mdir $(COV)/top -f $(SIM_F) -f dv/tb/sim.f --top-module tb_top \
 	  >$(COV)/top.build.log 2>&1 \
-	  || { echo "build of tb_top failed, see $(COV)/top.build.log"; tail -20 $(COV)/top.build.log; exit 1; }
+	  || { echo "build of tb_top failed, see $(COV)/top.build.log"; tail -20 $(COV)/top.build.log; \
+	       touch $(COV)/top/Vtb_top.finished; exit 1; }
+	@touch $(COV)/top/Vtb_top.finished
 
 # Plain models for running single tests by hand
 builds: $(addprefix build-unit-,$(UNITS)) build-top
 
-cov-builds: build-cov-top $(addprefix build-cov-unit-,$(UNITS))
+# The histogram unit's testbench takes longest to convert, so it starts first.
+cov-builds: build-cov-unit-tot_hist build-cov-top $(addprefix build-cov-unit-,$(filter-out tot_hist,$(UNITS)))
 
 # The test list runs the models of SIM_DIR, and writes coverage data to COV_DAT when it is set.
 SIM_DIR ?= $(BUILD)

@@ -16,14 +16,48 @@ run_one() {
   echo $? >"build/logs/${name}.rc"
 }
 
+# MODEL_WAIT names the folder of models that are still being built. Each build
+# leaves <model>.finished, passed or failed, and the whole build leaves
+# builds.finished there, so that no test waits for a build that never ran.
+model_wait=${MODEL_WAIT:-}
+
+model_ready() {
+  local model=${1%% *}
+  [[ -z ${model_wait} || ${model} != "${model_wait}"* || -e ${model}.finished ||
+    -e ${model_wait}builds.finished ]]
+}
+
 names=()
+commands=()
 while read -r name cmd; do
   [[ -z "${name}" || "${name}" == \#* ]] && continue
   names+=("${name}")
+  commands+=("${cmd}")
   rm -f "build/logs/${name}.rc"
-  while [[ $(jobs -r | wc -l) -ge ${jobs} ]]; do wait -n; done
-  run_one "${name}" "${cmd}" &
 done <"${list}"
+
+# LAUNCH
+# Tests start in list order, and a test whose model is not built yet is passed
+# over until it is.
+waiting=("${!names[@]}")
+while [[ ${#waiting[@]} -gt 0 ]]; do
+  later=()
+  for i in "${waiting[@]}"; do
+    if [[ $(jobs -r | wc -l) -lt ${jobs} ]] && model_ready "${commands[i]}"; then
+      run_one "${names[i]}" "${commands[i]}" &
+    else
+      later+=("${i}")
+    fi
+  done
+  waiting=("${later[@]}")
+  if [[ ${#waiting[@]} -eq 0 ]]; then
+    break
+  elif [[ $(jobs -r | wc -l) -ge ${jobs} ]]; then
+    wait -n
+  else
+    sleep 2
+  fi
+done
 wait
 
 pass=0
