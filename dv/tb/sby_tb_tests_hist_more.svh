@@ -34,6 +34,7 @@
   longint sweep_reference[$];  // hand-on cycles of the first trial, from its start
 
   function automatic void sweep_hand_ons(int from_slot, longint start, ref longint seen[$]);
+    /*verilator no_inline_task*/
     seen.delete();
     for (int i = from_slot; i < sent_slots.size(); i++)
     if (sent_slots[i].has_region) seen.push_back(sent_slots[i].cycle - start);
@@ -42,6 +43,7 @@
   // The hand-ons must repeat those of the first trial, all of them for a
   // read or a HIST_REGIONS write and those before s for the other commands
   function automatic bit sweep_repeats(ref longint seen[$], input longint limit, input bit whole);
+    /*verilator no_inline_task*/
     longint mine  [$];
     longint theirs[$];
     foreach (seen[i]) if (whole || seen[i] < limit) mine.push_back(seen[i]);
@@ -53,6 +55,7 @@
   endfunction
 
   function automatic int sweep_handed(int from_slot, longint from, longint to);
+    /*verilator no_inline_task*/
     int count = 0;
     for (int i = from_slot; i < sent_slots.size(); i++)
     if (sent_slots[i].has_region && sent_slots[i].cycle >= from && sent_slots[i].cycle <= to)
@@ -63,6 +66,7 @@
   task automatic sweep_trial(sweep_kind_e kind, int offset, output int final_count,
                              output int read_count, output bit repeated, output int from_slot,
                              output longint start);
+    /*verilator no_inline_task*/
     longint seen[$];
     longint held;
     int id = -1;
@@ -153,6 +157,7 @@
   // Feeds the C model with the regions that the trial's rule counts and
   // returns their number
   function automatic int sweep_counted(sweep_kind_e kind, int from_slot, longint held);
+    /*verilator no_inline_task*/
     sby_tb_region_t region;
     longint at;
     int first;
@@ -190,6 +195,7 @@
   int sweep_failures = 0;
 
   function automatic void sweep_mismatch(string text, int from_slot, longint held);
+    /*verilator no_inline_task*/
     string cycles = "";
     for (int i = from_slot; i < sent_slots.size(); i++)
     if (sent_slots[i].has_region) cycles = {cycles, $sformatf(" %0d", sent_slots[i].cycle - held)};
@@ -199,6 +205,7 @@
 
   // First slot of any kind handed on after a cycle, -1 if none
   function automatic longint sweep_next_slot(int from_slot, longint after);
+    /*verilator no_inline_task*/
     for (int i = from_slot; i < sent_slots.size(); i++)
     if (sent_slots[i].cycle > after) return sent_slots[i].cycle;
     return -1;
@@ -206,6 +213,7 @@
 
   // The rows that the sweep can reach against the C model
   task automatic sweep_check_rows(string what);
+    /*verilator no_inline_task*/
     int counts[HIST_COUNTERS];
     int first = SWEEP_ROW_FROM * HIST_TOT_BINS;
     int count = (SWEEP_ROW_TO - SWEEP_ROW_FROM + 1) * HIST_TOT_BINS;
@@ -240,6 +248,7 @@
   endtask
 
   task automatic test_hist_write_sweep();
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     int qrows[] = '{2, 5, 9, 14, 20, 27, 33, 41, 48, 56};
     int reads[int];
@@ -443,6 +452,7 @@
   localparam int DROP_READS = 6;  // HIST_DATA reads after each trigger
 
   task automatic test_hist_read_drops_scan();
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     int first_event;
     int first_sel = test_rng.below(HIST_COUNTERS);
@@ -550,6 +560,7 @@
   // beat goes to the histogram in exactly e + 256. The C model starts from
   // the reset, and the scan must match it and the decoded streams.
   task automatic hist_reset_round(int cycles, bit with_clear, string what);
+    /*verilator no_inline_task*/
     histogram_counts_t counts;
     longint start;
     longint first_cycle;
@@ -627,6 +638,7 @@
   endtask
 
   task automatic test_hist_reset_first_write();
+    /*verilator no_inline_task*/
 `ifdef SBY_NETLIST
     tb_fail(
         "the hand-on cycles need the builder's output handshake, which the netlist does not keep");
@@ -646,6 +658,7 @@
   endtask
 
   task automatic run_hist_more_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "hist_write_sweep": test_hist_write_sweep();
