@@ -366,7 +366,7 @@ or a weakness found, with its reason. No test is in
   with no clock tree and no timing, three tests and one power window of
   4,000 cycles on seed 1. The VCD time stamps are divided by 4 to the
   12.5 ns period, because the testbench clock runs at 50 ns. The Verilator
-  build of the netlist takes about 50 minutes, and Verilator alone holds
+  build of the netlist takes about 45 minutes, and Verilator alone holds
   10.2 GB while it converts the netlist, so it runs only outside CI. Beside
   other simulation builds it was stopped once by the kernel's out-of-memory
   handler.
