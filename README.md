@@ -148,7 +148,7 @@ testbenches.
 | Test plan cover points | 466 of 466 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 47 of 49 killed (29 rows of the first draw, 10 over the link test lines and 10 over the histogram, the registers' new lines, the status capture and the top's fork); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 36 of 36 tasks pass (11 unbounded proofs, 13 bounded at depth 4 to 24, 12 covers), the histogram's four tasks among them, one of them unbounded | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 19.4 minutes on the 8 cores with no other work running (lint 7 s, elab 5 s, test 641 s, mutants 352 s, formal 143 s, coverage 16 s); 240 passed, 0 failed. Not timed on 2 cores | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 19.4 minutes on the 8 cores with no other work running (lint 7 s, elab 5 s, test 641 s, mutants 352 s, formal 143 s, coverage 16 s); 240 passed, 0 failed. 64 minutes on two of the cores (`taskset -c 6,7`, test 2,484 s, mutants 1,022 s, formal 289 s), 240 passed, 0 failed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 250,542 cells, 29,996 flops, 6.45 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 133,311 cells (23,602 and 109,709), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (24,653 buffers), before placement | +3.77 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.40 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
