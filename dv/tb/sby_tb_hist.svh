@@ -156,32 +156,42 @@
     sb.allowed_read_drops += dropped;
   endtask
 
+  // Counters first to first + count - 1 that differ from the C histogram,
+  // the first limit of them listed
+  function automatic int hist_model_mismatches(int counts[HIST_COUNTERS], int first, int count,
+                                               int limit, ref string listed);
+    /*verilator no_inline_task*/
+    int wrong = 0;
+    for (int sel = first; sel < first + count; sel++)
+      if (counts[sel] != sby_hist_counter(sel)) begin
+        if (wrong < limit)
+          listed = {
+            listed,
+            $sformatf(
+                " row %0d bin %0d reads %0d, model %0d;",
+                sel / HIST_TOT_BINS,
+                sel % HIST_TOT_BINS,
+                counts[sel],
+                sby_hist_counter(
+                    sel
+                )
+            )
+          };
+        wrong++;
+      end
+    return wrong;
+  endfunction
+
   // Every counter, HIST_REGIONS and SATURATED against the C histogram
   task automatic hist_check_all(int counts[HIST_COUNTERS], string what);
     /*verilator no_inline_task*/
     int regions;
     int status;
-    int want;
-    int mismatches = 0;
+    int mismatches;
     longint total = 0;
     string listed = "";
-    for (int sel = 0; sel < HIST_COUNTERS; sel++) begin
-      want = sby_hist_counter(sel);
-      total += longint'(want);
-      if (counts[sel] == want) continue;
-      mismatches++;
-      if (mismatches <= 16)
-        listed = {
-          listed,
-          $sformatf(
-              " row %0d bin %0d reads %0d, model %0d;",
-              sel / HIST_TOT_BINS,
-              sel % HIST_TOT_BINS,
-              counts[sel],
-              want
-          )
-        };
-    end
+    mismatches = hist_model_mismatches(counts, 0, HIST_COUNTERS, 16, listed);
+    for (int sel = 0; sel < HIST_COUNTERS; sel++) total += longint'(sby_hist_counter(sel));
     reg_read(ADDR_HIST_REGIONS, regions);
     if (regions != sby_hist_regions()) begin
       mismatches++;

@@ -218,29 +218,13 @@
     int first = SWEEP_ROW_FROM * HIST_TOT_BINS;
     int count = (SWEEP_ROW_TO - SWEEP_ROW_FROM + 1) * HIST_TOT_BINS;
     int got;
-    int wrong = 0;
+    int wrong;
     string listed = "";
     hist_read_pass(first, count, 3, counts, got);
     if (got != count)
       tb_fail($sformatf("%s: %0d of %0d HIST_DATA reads on four lanes got a block", what, got, count
               ));
-    for (int sel = first; sel < first + count; sel++)
-      if (counts[sel] != sby_hist_counter(sel)) begin
-        if (wrong < 6)
-          listed = {
-            listed,
-            $sformatf(
-                " row %0d bin %0d reads %0d, model %0d;",
-                sel / HIST_TOT_BINS,
-                sel % HIST_TOT_BINS,
-                counts[sel],
-                sby_hist_counter(
-                    sel
-                )
-            )
-          };
-        wrong++;
-      end
+    wrong = hist_model_mismatches(counts, first, count, 6, listed);
     if (wrong != 0) begin
       $display("sweep mismatch: %s: %0d counters differ from the model:%s", what, wrong, listed);
       sweep_failures++;
