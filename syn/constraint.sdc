@@ -281,6 +281,27 @@ dict for {name value} $unit_min_delays {
   }
 }
 
+# SRAM HOLD
+# The macros' data pins lose hold slack between the last hold repair, on
+# global-route parasitics, and the final parasitics (0.27 ns on a data pin in
+# the ToT histogram's layout). The EoC buffer's repair used to aim 0.45 ns
+# above every check for that, which also put two or three delay cells on the
+# path from i_pop to the ring's flops (whose clock arrives 0.75 to 0.94 ns
+# after the port while i_pop may change at 0.5 ns), and that path then missed
+# setup. The extra margin therefore sits on the macros' clock pins alone, as a
+# hold uncertainty, and the rest of the EoC buffer is repaired at the common
+# 0.2 ns. The histogram keeps the whole-unit margin its layout passed with.
+set sram_hold_uncertainty {
+  sby_eoc_buffer 0.25
+}
+if {[dict exists $sram_hold_uncertainty $design]} {
+  set macros [get_cells -quiet -hierarchical -filter "ref_name =~ RM_IHPSG13_*"]
+  if {[llength $macros] > 0} {
+    set_clock_uncertainty -hold [dict get $sram_hold_uncertainty $design] \
+      [get_pins -of_objects $macros -filter "lib_pin_name == A_CLK"]
+  }
+}
+
 # GATED CLOCKS
 # The power controller's o_gclk outputs are the clocks of the other units, not
 # data, so no output delay applies to them. Its o_en outputs have no receiver in

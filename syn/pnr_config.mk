@@ -34,20 +34,15 @@ export PLACE_DENSITY = 0.42
 endif
 
 # HOLD MARGIN
-# The flow repairs hold for the last time on global-route parasitics. The EoC
-# buffer's layouts lost 0.15 to 0.2 ns of hold slack between that repair and
-# the extracted parasitics of the final report, so its repair aims 0.45 ns
-# above each check. The other units keep 0.2 ns, because at 0.45 ns the column
-# sequencer's repair reached the flow's cap of buffers (RSZ-0060, 717 inserted)
-# from a worst hold slack of +0.10 ns before repair, and the builder's reached
-# it after 3,032 buffers.
-ifeq ($(SBY_UNIT),eoc_buffer)
-export HOLD_SLACK_MARGIN = 0.45
-endif
+# At 0.45 ns above every check the column sequencer's repair reached the
+# flow's cap of buffers (RSZ-0060, 717 inserted) from a worst hold slack of
+# +0.10 ns before repair, and the builder's reached it after 3,032 buffers, so
+# the units keep 0.2 ns. The EoC buffer's macros get their extra hold margin
+# from the SDC ("SRAM HOLD").
 
-# The ToT histogram's SRAM data pins lost 0.27 ns of hold slack the same way
-# (-0.07 ns at the slow corner from a repair at 0.2 ns), so its repair aims
-# 0.4 ns above each check.
+# The ToT histogram's SRAM data pins lost 0.27 ns of hold slack between the
+# last repair and the final parasitics (-0.07 ns at the slow corner from a
+# repair at 0.2 ns), so its repair aims 0.4 ns above each check.
 ifeq ($(SBY_UNIT),tot_hist)
 export HOLD_SLACK_MARGIN = 0.4
 endif
@@ -58,16 +53,6 @@ endif
 # capture's repair aims 0.1 ns above each check.
 ifeq ($(SBY_UNIT),status_capture)
 export HOLD_SLACK_MARGIN = 0.1
-endif
-
-# SETUP MARGIN
-# In the EoC buffer's layout of the registered view, the hold repair put two
-# delay cells (1.18 ns at the slow corner) on the path from i_pop to the view
-# flops, which then missed setup by 0.27 ns with extracted parasitics. The
-# repair keeps 0.4 ns of setup slack on global-route parasitics, so hold
-# delay goes on other branches or not at all.
-ifeq ($(SBY_UNIT),eoc_buffer)
-export SETUP_SLACK_MARGIN = 0.4
 endif
 
 # POWER GRID
