@@ -93,10 +93,28 @@ counted in their 2.4 ns.
 
 The flow's hold repair aims 0.2 ns above every check (``HOLD_SLACK_MARGIN``
 in ``syn/config.mk``), so the margin is counted once on each side of a
-connection. The EoC buffer's repair aims 0.45 ns above, because its layouts
-lost up to 0.2 ns of hold slack after the last repair. At 0.45 ns the column
-sequencer's repair reached the flow's buffer cap (20 % of the instances) from
-a worst hold slack of +0.10 ns, so the other units keep 0.2 ns.
+connection. At 0.45 ns the column sequencer's repair reached the flow's
+buffer cap (20 % of the instances) from a worst hold slack of +0.10 ns, so
+the units keep 0.2 ns.
+
+The SRAM macros' data pins lose more hold slack than that between the last
+repair, on global-route parasitics, and the final parasitics (0.27 ns on a
+data pin in the ToT histogram's layout). The EoC buffer's repair used to
+aim 0.45 ns above every check for this. That margin also applied to the path
+from ``i_pop`` to the entry ring's flops, whose clock arrives 0.75 to
+0.94 ns after the unit's clock port while ``i_pop`` may change at 0.5 ns, so
+the repair put two or three delay cells (0.6 to 0.75 ns each at the slow
+corner) on the pop's 2.1 ns and the path missed setup by 0.27 ns. The SDC
+("SRAM HOLD") now gives the EoC buffer's macro clock pins a hold uncertainty
+of 0.25 ns, so the repair still aims 0.45 ns above the macros' hold checks
+and 0.2 ns above every other check, the pop's among them. We kept the pop's
+minimum and the view's hold as they are, because a later minimum on
+``i_pop`` needs a longer hold on the builder's ``o_pop``, which follows the
+view through the select with only +0.004 ns over its present hold at the
+fast corner, and so would put hold delay on the builder's select. The
+layout reports that showed the two delay cells were not kept, so the choice
+rests on the figures recorded with them. The ToT histogram keeps its
+whole-unit margin of 0.4 ns, with which its layout passed.
 
 ``syn/unit_timing.tcl`` writes each port's minimum next to its budget, and
 ``syn/port_budgets.py`` checks the rule on every connection between two units
