@@ -55,6 +55,15 @@ ifeq ($(SBY_UNIT),status_capture)
 export HOLD_SLACK_MARGIN = 0.1
 endif
 
+# ANTENNA REPAIR
+# In the EoC buffer's layout of the SRAM hold uncertainty, the global
+# router's antenna repair stopped with GRT-0183 (heap underflow in 3D maze
+# routing) after inserting diodes. Its antennas are repaired after detailed
+# routing instead, where the flow inserts diodes and routes again.
+ifeq ($(SBY_UNIT),eoc_buffer)
+export SKIP_ANTENNA_REPAIR = 1
+endif
+
 # POWER GRID
 export PDN_TCL = $(SBY_ROOT)/syn/pnr_pdn.tcl
 
