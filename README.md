@@ -212,9 +212,9 @@ against:
 | stream assembler | 33,369 | 1,320 | +0.24 | +0.46 | +4.34 | +0.19 | 1 h 48 | e1f5f40 | f01648b3, laid out against 449ec7b2 | 0.2 | pass |
 | EoC buffer, three SRAM macros, registered view | 22,088 | 1,320 | -0.27 | +0.37 | +1.22 | +0.01 | 1 h 43 | e1f5f40 | 449ec7b2 | 0.45 | FAIL; second attempt with 0.4 ns setup margin in the repair (765137a, f01648b3) -0.33 (known issues) |
 | ToT histogram, three SRAM macros | 14,417 | 990 | +0.08 | +0.51 | +1.25 | +0.24 | 54 min | 765137a | f01648b3 | 0.4 | pass, second attempt (the first, with the repair at 0.2 ns, missed slow-corner hold by 0.07 ns on an SRAM data pin: 12,831 cells, +0.30, -0.07, +1.25, +0.01; an earlier run was stopped in routing with no figure) |
-| event builder, eight column groups | in the router's incremental pass after antenna repair when the run ended (no violation left after its main pass, about 3 h 30 from the start), no figure | | | | | | | e1f5f40 | 449ec7b2 | 0.2 | no layout |
+| event builder, eight column groups | 30,292 | 1,740 | -0.191 | +0.467 | +1.396 | +0.193 | 2 h 52 | 765137a | fcd143b5 | 0.2 | FAIL, view to pop (known issues); the earlier run did not finish |
 | ToT packer | 9,554 | 710 | +0.30 | +0.47 | +1.01 | +0.13 | 1 h 32 | 765137a | f01648b3 | 0.2 | pass |
-| trigger manager | 14,548 | 870 | +0.19 | +0.49 | +1.22 | +0.20 | 1 h 46 | 655ffa8, unchanged since | 449ec7b2, laid out against 4651a8d6 | 0.2 | pass on an earlier SDC; its layout was not kept, so it was not signed off against f01648b3 |
+| trigger manager | 14,548 | 870 | +0.19 | +0.49 | +1.22 | +0.20 | 2 h 17 | 765137a | fcd143b5 | 0.2 | pass |
 | hit-map encoder | 9,227 | 710 | +2.18 | +0.46 | +3.04 | +0.11 | 43 min | 655ffa8, unchanged since | 4651a8d6, budgets unchanged since | 0.2 | pass on an earlier SDC; its layout was not kept, so it was not signed off against f01648b3 |
 
 Earlier layouts that no longer sign anything off: the registers before the
@@ -288,24 +288,23 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass, so release 1.0 is not declared. The EoC
-  buffer with its registered view misses setup at the slow corner after two
-  attempts, best -0.27 ns (22,088 cells, no router DRC violation, hold
-  +0.37 and +0.01 ns). On the failing path from `i_pop` to the view flops
-  the hold repair puts two or three delay cells (0.6 to 0.75 ns each),
-  because `i_pop` may change 0.5 ns after the edge while the ring's flops
-  see the clock 0.75 to 0.94 ns after the port and the repair aims 0.45 ns
-  above the check. The second attempt kept 0.4 ns of setup slack in the
-  repair and still got three delay cells and -0.33 ns, so the margin does
-  not steer the hold repair. A fix needs a later minimum on `i_pop` (the
-  builder's pop held longer), a lower hold margin on that input alone, or
-  the pop registered in the buffer, and each changes budgets or RTL that
-  the builder's layout shares. The event builder at eight column groups
-  was in the router's incremental pass after antenna repair, with no
-  violation left after the main pass, when its run ended, so it has no
-  figure. The trigger manager and the hit-map encoder were
-  not laid out against the current SDC in this run (their RTL and budgets
-  are unchanged, and their earlier layouts were not kept).
+- Layout. `make pnr` does not pass, so release 1.0 is not declared. The
+  event builder at eight column groups finished its layout (30,292 cells,
+  1,740 um core, no router DRC violation, 2 h 52 on five threads, RTL
+  765137a, SDC fcd143b5) and misses slow-corner setup by 0.191 ns on the
+  loop from the EoC view (`i_ent`) to `o_pop` (hold +0.467 and +0.193 ns,
+  fast setup +1.396 ns). The loop has 6.0 ns in the builder and its select
+  over eight groups does not fit it with wires, so the fix is in the RTL or
+  in the loop's budgets, not in the flow. This run and the earlier one that
+  did not finish are its two attempts. The EoC buffer's hold margin moved
+  to its SRAM clock pins (`syn/constraint.sdc`, "SRAM HOLD"), which took the
+  pop path from -0.27 ns to +0.012 ns after the global-route repair, but its
+  run stopped once in the global router's antenna repair (GRT-0183, now
+  skipped in `syn/pnr_config.mk` for this unit) and was still in detailed
+  routing on one thread when the runs ended, so it has no final figure. The
+  trigger manager passes on the current SDC (14,548 cells, +0.187, +0.494,
+  +1.224, +0.200 ns, 2 h 17 on one thread, RTL 765137a, SDC fcd143b5). The
+  hit-map encoder's run on the current SDC had not finished.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
   In `make unit-timing` it shows -0.251 ns on the ABC netlist and +0.236 ns
