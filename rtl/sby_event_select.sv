@@ -172,12 +172,13 @@ module sby_event_select
   assign walk_en[0] = in_flight[0] && !cleared[0];
 
   sby_event_walk #(
-      .NUM_GROUPS(NUM_GROUPS)
+      .NUM_GROUPS(NUM_GROUPS),
+      .FIRST_BASE(0),
+      .BASES     (1)
   ) u_walk_head (
       .i_enable      (walk_en[0]),
       .i_first_group (group_r),
       .i_usable      ({NUM_GROUPS{1'b1}}),
-      .i_base        ('0),
       .i_ent_valid   (i_ent_valid),
       .i_owned       (at_head),
       .i_ent         (i_ent),
@@ -185,7 +186,6 @@ module sby_event_select
       .i_passed      (passed[0]),
       .i_eoc_empty   (i_eoc_empty),
       .o_take        (take[0]),
-      .o_take_region (take_region[0]),
       .o_position    (position[0]),
       .o_regions     (regions[0]),
       .o_total       (head_total),
@@ -244,39 +244,98 @@ module sby_event_select
 
   // NEXT EVENT WALK
   // The next walk only runs when the head walk is done, so its base is
-  // taken from the head walk's total rather than from its picks.
+  // taken from the head walk's total rather than from its picks. It picks
+  // for every base that leaves room in the beat, and the head walk's total
+  // chooses one of the finished picks, so the two walks run side by side.
+  localparam int unsigned NEXT_BASES = BEAT_SLOTS - 1;
+
   logic [FILL_W-1:0] next_base;
+  logic [NEXT_BASES-1:0] base_sel;
+  logic [1:0] base_count;
+  logic [NEXT_BASES-1:0][NUM_GROUPS-1:0][EOC_VIEW-1:0] next_take;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0][1:0] next_position;
+  logic [NEXT_BASES-1:0][SLOT_CNT_W-1:0] next_regions;
+  logic [NEXT_BASES-1:0] next_flags;
+  logic [NEXT_BASES-1:0][GROUP_W-1:0] next_stop;
+  logic [NEXT_BASES-1:0] next_complete;
 
   assign next_base = (cleared[0] || !head_total[0]) ? FILL_W'(1) : head_total;
   assign walk_f = done[0] && !last_e && in_flight[1] && !next_base[BEAT_SLOTS-1] &&
       (!cleared[0] || cleared[1]);
   assign walk_en[1] = walk_f && !cleared[1];
 
+  // The base choice is written from the head walk's outputs directly, so
+  // that no other term of walk_f sits between the head total and the pops.
+  // A cleared head event never runs the next walk.
+  logic next_early;
+
+  assign next_early = in_flight[1] && !cleared[0] && !last_e;
+
+  always_comb begin
+    for (int b = 0; b < NEXT_BASES; b++) begin
+      base_sel[b] = next_early && complete[0] && ((b == 0) || head_total[b]) && !head_total[b+1];
+    end
+    base_count = next_base[2] ? 2'd3 : (next_base[1] ? 2'd2 : 2'd1);
+  end
+
   sby_event_walk #(
-      .NUM_GROUPS(NUM_GROUPS)
+      .NUM_GROUPS(NUM_GROUPS),
+      .FIRST_BASE(1),
+      .BASES     (NEXT_BASES)
   ) u_walk_next (
-      .i_enable      (walk_en[1]),
+      .i_enable      (1'b1),
       .i_first_group ('0),
       .i_usable      (~head_front),
-      .i_base        (next_base),
       .i_ent_valid   (i_ent_valid),
       .i_owned       (at_next),
       .i_ent         (i_ent),
       .i_ended_before(ended_before),
       .i_passed      (passed[1]),
       .i_eoc_empty   (i_eoc_empty),
-      .o_take        (take[1]),
-      .o_take_region (take_region[1]),
-      .o_position    (position[1]),
-      .o_regions     (regions[1]),
+      .o_take        (next_take),
+      .o_position    (next_position),
+      .o_regions     (next_regions),
       .o_total       (next_total),
-      .o_flags       (flags[1]),
-      .o_stop        (stop[1]),
-      .o_complete    (complete[1])
+      .o_flags       (next_flags),
+      .o_stop        (next_stop),
+      .o_complete    (next_complete)
   );
+
+  // Late choice of the next walk's base
+  always_comb begin
+    take[1] = '0;
+    regions[1] = '0;
+    flags[1] = 1'b0;
+    stop[1] = '0;
+    complete[1] = 1'b0;
+    for (int b = 0; b < NEXT_BASES; b++) begin
+      take[1] = take[1] | ({NUM_GROUPS * EOC_VIEW{base_sel[b]}} & next_take[b]);
+      regions[1] = regions[1] | ({SLOT_CNT_W{base_sel[b]}} & next_regions[b]);
+      flags[1] = flags[1] | (base_sel[b] && next_flags[b]);
+      stop[1] = stop[1] | ({GROUP_W{base_sel[b]}} & next_stop[b]);
+      complete[1] = complete[1] | (base_sel[b] && next_complete[b]);
+    end
+
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int j = 0; j < EOC_VIEW; j++) begin
+        position[1][g][j] = next_position[g][j] + base_count;
+      end
+    end
+  end
 
   assign done[1]  = walk_f && (cleared[1] || complete[1]);
   assign slots[1] = (done[1] && (regions[1] == '0)) ? SLOT_CNT_W'(1) : regions[1];
+
+  // A taken entry is a region unless it is the flag-only end of a segment
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int j = 0; j < EOC_VIEW; j++) begin
+          take_region[w][g][j] = take[w][g][j] && !i_ent[g][j].flag_only;
+        end
+      end
+    end
+  end
 
   // BEAT ASSEMBLY
   logic fire;

@@ -6,27 +6,27 @@ module sby_event_walk
     // keeps the package names.
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned NUM_GROUPS = sby_pkg::NUM_GROUPS,
+    parameter int unsigned FIRST_BASE = 0,  // slots taken before the event
+    parameter int unsigned BASES = 1,  // picks made for FIRST_BASE and up
     localparam int unsigned GROUP_W = $clog2(NUM_GROUPS)
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic                                           i_enable,
-    input  logic       [   GROUP_W-1:0]                    i_first_group,
-    input  logic       [NUM_GROUPS-1:0]                    i_usable,
-    input  logic       [  BEAT_SLOTS:0]                    i_base,
-    input  logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0]      i_ent_valid,
-    input  logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0]      i_owned,
-    input  sby_entry_t [NUM_GROUPS-1:0][EOC_VIEW-1:0]      i_ent,
-    input  logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0]      i_ended_before,
-    input  logic       [NUM_GROUPS-1:0]                    i_passed,
-    input  logic       [NUM_GROUPS-1:0]                    i_eoc_empty,
-    output logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0]      o_take,
-    output logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0]      o_take_region,
-    output logic       [NUM_GROUPS-1:0][EOC_VIEW-1:0][1:0] o_position,
-    output logic       [           2:0]                    o_regions,
-    output logic       [  BEAT_SLOTS:0]                    o_total,
-    output logic                                           o_flags,
-    output logic       [   GROUP_W-1:0]                    o_stop,
-    output logic                                           o_complete
+    input  logic                                                      i_enable,
+    input  logic       [   GROUP_W-1:0]                               i_first_group,
+    input  logic       [NUM_GROUPS-1:0]                               i_usable,
+    input  logic       [NUM_GROUPS-1:0][  EOC_VIEW-1:0]               i_ent_valid,
+    input  logic       [NUM_GROUPS-1:0][  EOC_VIEW-1:0]               i_owned,
+    input  sby_entry_t [NUM_GROUPS-1:0][  EOC_VIEW-1:0]               i_ent,
+    input  logic       [NUM_GROUPS-1:0][  EOC_VIEW-1:0]               i_ended_before,
+    input  logic       [NUM_GROUPS-1:0]                               i_passed,
+    input  logic       [NUM_GROUPS-1:0]                               i_eoc_empty,
+    output logic       [     BASES-1:0][NUM_GROUPS-1:0][EOC_VIEW-1:0] o_take,
+    output logic       [NUM_GROUPS-1:0][  EOC_VIEW-1:0][         1:0] o_position,
+    output logic       [     BASES-1:0][           2:0]               o_regions,
+    output logic       [  BEAT_SLOTS:0]                               o_total,
+    output logic       [     BASES-1:0]                               o_flags,
+    output logic       [     BASES-1:0][   GROUP_W-1:0]               o_stop,
+    output logic       [     BASES-1:0]                               o_complete
 );
 
   // Region counts are unary (bit i set when the count exceeds i) and
@@ -88,13 +88,11 @@ module sby_event_walk
   // of the group count. A group fits while the regions before it plus its
   // own leave the sum within the beat, and since the sums only grow, a group
   // is reached when every earlier group is decided and its own prefix fits.
-  // The base is added after the prefix, because the next walk's base comes
-  // from the head walk's total.
+  // No base enters the prefix, because the next walk's base comes from the
+  // head walk's total.
   logic [LEVELS:0][NUM_GROUPS-1:0][FILL_W-1:0] prefix;
   logic [NUM_GROUPS:0][FILL_W-1:0] earlier;
-  logic [NUM_GROUPS:0][FILL_W-1:0] fill;  // base plus earlier groups
   logic [NUM_GROUPS:0] all_decided;
-  logic [NUM_GROUPS:0] reach;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_prefix
     assign prefix[0][g] = (skip[g] || !i_usable[g]) ? '0 : seg_regions[g];
@@ -112,52 +110,72 @@ module sby_event_walk
   assign earlier[0] = '0;
   assign all_decided[0] = 1'b1;
 
-  for (genvar g = 0; g <= NUM_GROUPS; g++) begin : g_reach
-    assign fill[g]  = unary_add(i_base, earlier[g]);
-    assign reach[g] = i_enable && all_decided[g] && !fill[g][BEAT_SLOTS];
-  end
-
-  // PICK
-  // Entry j of an event's segment has j regions before it in the group, so
-  // a region fits while the fill is at most BEAT_SLOTS - 1 - j and the
-  // flag-only entry while it is at most BEAT_SLOTS - j.
-  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] fits;
-  logic [NUM_GROUPS-1:0][FILL_CNT_W-1:0] fill_count;
-  logic [BEAT_SLOTS-1:0] occupied;
+  // PICK FOR EVERY BASE
+  // The walk picks for each number of slots that can be taken before the
+  // event, so the caller chooses among finished picks late in the cycle and
+  // the base never reaches the prefix. A constant base turns the add into a
+  // shift of the prefix bits. Entry j of an event's segment has j regions
+  // before it in the group, so a region fits while the fill is at most
+  // BEAT_SLOTS - 1 - j and the flag-only entry while it is at most
+  // BEAT_SLOTS - j.
+  logic [NUM_GROUPS-1:0][FILL_CNT_W-1:0] earlier_count;
 
   always_comb begin
-    o_flags  = 1'b0;
-    occupied = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      fill_count[g] = FILL_CNT_W'($countones(fill[g]));
+      earlier_count[g] = FILL_CNT_W'($countones(earlier[g]));
       for (int j = 0; j < EOC_VIEW; j++) begin
-        fits[g][j] = is_region[g][j] ? !fill[g][BEAT_SLOTS-1-j] : !fill[g][BEAT_SLOTS-j];
-        o_take[g][j] = reach[g] && !skip[g] && i_usable[g] && mine[g][j] && fits[g][j];
-        o_take_region[g][j] = o_take[g][j] && is_region[g][j];
-        o_position[g][j] = SLOT_IDX_W'(fill_count[g] + FILL_CNT_W'(j));
-        o_flags = o_flags | (o_take[g][j] && i_ent[g][j].flag_only);
-        for (int k = 0; k < BEAT_SLOTS; k++) begin
-          occupied[k] = occupied[k] | (o_take_region[g][j] && (o_position[g][j] == 2'(k)));
+        o_position[g][j] = SLOT_IDX_W'(earlier_count[g] + FILL_CNT_W'(j));
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BASES; b++) begin : g_base
+    localparam logic [FILL_W-1:0] BASE_FILL = FILL_W'((1 << (FIRST_BASE + b)) - 1);
+
+    logic [NUM_GROUPS:0][FILL_W-1:0] fill;  // base plus earlier groups
+    logic [NUM_GROUPS:0] reach;
+    logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] fits;
+    logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] take_region;
+    logic [BEAT_SLOTS-1:0] occupied;
+
+    for (genvar g = 0; g <= NUM_GROUPS; g++) begin : g_reach
+      assign fill[g]  = unary_add(BASE_FILL, earlier[g]);
+      assign reach[g] = i_enable && all_decided[g] && !fill[g][BEAT_SLOTS];
+    end
+
+    always_comb begin
+      o_flags[b] = 1'b0;
+      occupied   = '0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int j = 0; j < EOC_VIEW; j++) begin
+          fits[g][j] = is_region[g][j] ? !fill[g][BEAT_SLOTS-1-j] : !fill[g][BEAT_SLOTS-j];
+          o_take[b][g][j] = reach[g] && !skip[g] && i_usable[g] && mine[g][j] && fits[g][j];
+          take_region[g][j] = o_take[b][g][j] && is_region[g][j];
+          o_flags[b] = o_flags[b] | (o_take[b][g][j] && i_ent[g][j].flag_only);
+          for (int k = 0; k < BEAT_SLOTS; k++) begin
+            occupied[k] = occupied[k] | (take_region[g][j] && (o_position[g][j] == 2'(k)));
+          end
+        end
+      end
+
+      o_regions[b] = '0;
+      for (int k = 0; k < BEAT_SLOTS; k++) begin
+        o_regions[b] = o_regions[b] + 3'(occupied[k]);
+      end
+
+      // The walk stops at the last group it reaches
+      o_stop[b] = i_first_group;
+      for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+        if (reach[g] && !reach[g+1]) begin
+          o_stop[b] = GROUP_W'(g);
         end
       end
     end
 
-    o_regions = '0;
-    for (int k = 0; k < BEAT_SLOTS; k++) begin
-      o_regions = o_regions + 3'(occupied[k]);
-    end
-
-    // The walk stops at the last group it reaches
-    o_stop = i_first_group;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (reach[g] && !reach[g+1]) begin
-        o_stop = GROUP_W'(g);
-      end
-    end
+    assign o_complete[b] = reach[NUM_GROUPS];
   end
 
   // Exact whenever the walk completes, since every region then fits
   assign o_total = earlier[NUM_GROUPS];
-  assign o_complete = reach[NUM_GROUPS];
 
 endmodule
