@@ -253,9 +253,10 @@ file.
        load the view, as it picks the head and the count. The payload keeps
        the 12:1 mux from the head flops. The view got 2.4 ns, the pop input
        2.1 ns, and the builder's select 6.0 ns instead of 5.5 ns.
-     - ``make unit-timing`` (+0.236 ns for the builder and +0.274 ns for the
-       EoC buffer after sizing), ``entry_ring/prove`` (the view flops equal the view mux of
-       the head flops), ``unit_eoc_buffer`` (1.0 rows per cycle as before)
+     - ``make unit-timing`` (+1.263 ns for the builder since its late base
+       choice and +0.274 ns for the EoC buffer after sizing),
+       ``entry_ring/prove`` (the view flops equal the view mux of the head
+       flops), ``unit_eoc_buffer`` (1.0 rows per cycle as before)
        and ``top_utilization``. In the EoC buffer's layout on the
        registered view (22,088 cells, no router DRC violation) the pop input
        misses setup at the slow corner by 0.27 ns, because the hold repair

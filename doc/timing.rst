@@ -84,9 +84,10 @@ view mux, and only the payload fields still do. The view's 0.6 ns hold was
 kept all the same. The builder's pop is the reason: in a standalone OpenSTA
 read of the builder's ``make unit-timing`` netlist with the fast-corner
 Liberty and an ideal clock (a read that no make target repeats), its
-shortest path from the view inputs to ``o_pop`` keeps +0.004 ns over the
-pop's 0.6 ns hold with the view changing at 0.5 ns, and -0.196 ns with the
-view at 0.3 ns. A lower view minimum would therefore put hold delay on the
+shortest path from the view inputs to ``o_pop`` keeps +0.014 ns over the
+pop's 0.6 ns hold with the view changing at 0.5 ns. The select before the
+late base choice kept +0.004 ns there, and -0.196 ns with the view at
+0.3 ns. A lower view minimum would therefore put hold delay on the
 select's path to the pop, which sets the builder's setup slack. The hold
 delay that the EoC buffer's layout may add behind its registered view bits is
 counted in their 2.4 ns.
@@ -110,7 +111,7 @@ of 0.25 ns, so the repair still aims 0.45 ns above the macros' hold checks
 and 0.2 ns above every other check, the pop's among them. We kept the pop's
 minimum and the view's hold as they are, because a later minimum on
 ``i_pop`` needs a longer hold on the builder's ``o_pop``, which follows the
-view through the select with only +0.004 ns over its present hold at the
+view through the select with only +0.014 ns over its present hold at the
 fast corner, and so would put hold delay on the builder's select. The
 layout reports that showed the two delay cells were not kept, so the choice
 rests on the figures recorded with them. The ToT histogram keeps its
@@ -486,11 +487,6 @@ sizing the reset is buffered and timed like any other input.
      - ABC (ns)
      - limiting path after sizing
      - instances added
-   * - ``sby_event_builder``
-     - +0.236
-     - -0.251
-     - ``i_ent`` (an ITAGL bit) to ``o_pop``
-     - 2,026
    * - ``sby_eoc_buffer``
      - +0.274
      - +0.161
@@ -521,6 +517,11 @@ sizing the reset is buffered and timed like any other input.
      - +1.161
      - ``i_ready`` to a flop
      - 1
+   * - ``sby_event_builder``
+     - +1.263
+     - +1.120
+     - ``i_ent`` (an ITAGL bit) to ``o_pop``
+     - 1,971
    * - ``sby_tot_packer``
      - +1.301
      - +1.277
@@ -583,19 +584,32 @@ their 5.5 ns. In the buffer's layout the unit's clock latency adds about
 smallest slacks sit on ports with tight budgets rather than on paths inside
 a unit.
 
-With 6.0 ns, the event builder misses by 0.251 ns before sizing on its path
-from the view to the pop. Its RTL did not change with the registered view,
-so this is the same ABC netlist that missed by 0.751 ns at 5.5 ns. The
-buffering alone brings it to +0.236 ns, and the timing repair finds no
-failing endpoint and resizes nothing, so the figure is spare margin rather
-than the point where the repair stops. At 5.5 ns the buffering left
--0.264 ns, and the repair upsized four gates and swapped the pins of ten to
-reach +0.001 ns. Before the segment compare of the select's last-region
-flag was dropped, the ABC netlist showed +0.25 ns on the same path at 5.5 ns,
-at the same depth of 23 cells. ABC neither
-sizes nor sees the late arrival of the view, so its mapping of the smaller
-logic came out 1.0 ns slower. All 23 cells on that path have the weakest
-drive, and eight of them are four-input NAND, NOR or OR gates.
+The event builder's path from the view to the pop has 6.0 ns. It shows
++1.120 ns before sizing and +1.263 ns after, where the repair only buffers
+for fanout. The select used to run the next event's walk after the head
+walk, from the head walk's total, so the pop waited for two walks in series
+(23 cells of the weakest drive, -0.251 ns before sizing and +0.236 ns after).
+The next walk now picks for each start it can have, beside the head walk, and
+the head walk's total and completion choose one of the three picks
+(Sibuyan-ROC microarchitecture, "Back end"). Its worst path is the compare
+of a view's first ITAGL, the head walk's prefix over the groups, the choice
+and the pop count. The builder's own layout adds the wires and clock tree on
+top of this, and its last layout at eight groups took 0.43 ns more than unit
+timing showed on the old select. The new select has 0.8 ns or more of spare
+for that reason. A registered pop was not needed, so its cost (a longer view
+in every EoC buffer) was not worked out.
+
+The new select was checked against the one it replaces by
+``bash dv/formal/event_builder/select_equiv.sh 4b704dc``, which reads the
+old select, walk and package from that commit. Yosys matches the 18 state
+registers of the two by name and proves every port and next state equal
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct``), with the EoC view's
+rules assumed on the inputs (the valids are a prefix, and a flag-only entry
+ends its segment), because only under them are a walk's region flags a unary
+count. It passed at two groups in 14 s and at eight groups in 335 s. The
+beats, pops and stream rule are therefore unchanged, and the unit test, the
+top-level tests and the select's proofs (``order``, ``order_clear``,
+``once``, ``progress``) pass without a change.
 
 The lane distributor's worst path after sizing starts at the reset, which
 forces the lanes' power-down within the cycle. That path has 9.5 + 4.0 -

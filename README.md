@@ -153,7 +153,7 @@ testbenches.
 | Event builder and the eight EoC buffers (without SRAM) | 133,311 cells (23,602 and 109,709), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (24,653 buffers), before placement | +3.77 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.40 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,881 = 3 x 627 protected bits (the histogram's ENABLE, HIST_FIRST and HIST_ADDR add 27) | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 16 of 16 units, from +0.236 ns (event builder, view to pop, met by the buffering alone) and +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.40 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The ToT histogram shows +1.71 ns (to its ready output) and the registers +1.07 ns (address to the histogram read strobe). Before sizing, with the reset cut, the event builder shows -0.251 ns and the EoC buffer +0.161 ns on the same paths, and the other 14 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 16 of 16 units, from +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.40 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +1.26 ns on its path from the view to the pop (+0.236 ns before the next walk was taken off the head walk's path), the ToT histogram +1.71 ns (to its ready output) and the registers +1.07 ns (address to the histogram read strobe). Before sizing, with the reset cut, the EoC buffer shows +0.161 ns on the same path, the event builder +1.12 ns, and the other 14 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 54, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake among them) | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 123 connections, 119 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
@@ -307,11 +307,9 @@ or a weakness found, with its reason. No test is in
   hit-map encoder's run on the current SDC had not finished.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
-  In `make unit-timing` it shows -0.251 ns on the ABC netlist and +0.236 ns
-  after buffering, with no gate resized. The builder's layout at two groups
-  kept +0.58 ns on it with extracted parasitics at the earlier 5.5 ns, but
-  no layout covers the eight-group select, whose pop count spans four more
-  groups.
+  In `make unit-timing` it shows +1.12 ns on the ABC netlist and +1.26 ns
+  after buffering, since the next event's walk picks for every start beside
+  the head walk. No finished layout covers this select yet.
 - The EoC buffer's pop input has 2.1 ns and its registered view 2.4 ns. The
   view keeps room for the clock latency of the buffer's layout (1.06 ns at
   the slow corner), its output wire and hold delay, but no layout of the
