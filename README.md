@@ -149,9 +149,9 @@ testbenches.
 | Planted faults | 47 of 49 killed (29 rows of the first draw, 10 over the link test lines and 10 over the histogram, the registers' new lines, the status capture and the top's fork); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy | all killed, at most two proved equivalent | `make mutants` |
 | Formal checks | 36 of 36 tasks pass (11 unbounded proofs, 13 bounded at depth 4 to 24, 12 covers), the histogram's four tasks among them, one of them unbounded | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 19.4 minutes on the 8 cores with no other work running (lint 7 s, elab 5 s, test 641 s, mutants 352 s, formal 143 s, coverage 16 s); 240 passed, 0 failed. 64 minutes on two of the cores (`taskset -c 6,7`, test 2,484 s, mutants 1,022 s, formal 289 s), 240 passed, 0 failed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
-| Whole block: cells, flops, area | 250,542 cells, 29,996 flops, 6.45 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
-| Event builder and the eight EoC buffers (without SRAM) | 133,311 cells (23,602 and 109,709), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (24,653 buffers), before placement | +3.77 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.40 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
+| Whole block: cells, flops, area | 249,541 cells, 29,996 flops, 6.46 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
+| Event builder and the eight EoC buffers (without SRAM) | 132,859 cells (24,497 and 108,362), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (24,550 buffers), before placement | +3.77 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.40 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,881 = 3 x 627 protected bits (the histogram's ENABLE, HIST_FIRST and HIST_ADDR add 27) | 3 per bit | `make synth` |
 | Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 16 of 16 units, from +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.40 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +1.26 ns on its path from the view to the pop (+0.236 ns before the next walk was taken off the head walk's path), the ToT histogram +1.71 ns (to its ready output) and the registers +1.07 ns (address to the histogram read strobe). Before sizing, with the reset cut, the EoC buffer shows +0.161 ns on the same path, the event builder +1.12 ns, and the other 14 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 54, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake among them) | all | `make unit-timing` |
@@ -164,16 +164,16 @@ The cells per unit of the last `make synth` (typical-library areas) are:
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
-| EoC buffer (without its SRAM) | 8 | 109,709 | 43.8 % | 16,472 | 1,876,813 |
-| stream assembler | 1 | 39,070 | 15.6 % | 2,272 | 505,766 |
-| event builder | 1 | 23,602 | 9.4 % | 1,536 | 287,551 |
-| column sequencer | 8 | 21,110 | 8.4 % | 1,712 | 302,897 |
-| trigger manager | 1 | 12,107 | 4.8 % | 1,594 | 220,657 |
-| ToT histogram (without its SRAM) | 1 | 10,012 | 4.0 % | 1,231 | 159,895 |
+| EoC buffer (without its SRAM) | 8 | 108,362 | 43.4 % | 16,472 | 1,878,849 |
+| stream assembler | 1 | 39,070 | 15.7 % | 2,272 | 505,766 |
+| event builder | 1 | 24,497 | 9.8 % | 1,536 | 298,910 |
+| column sequencer | 8 | 21,110 | 8.5 % | 1,712 | 302,897 |
+| trigger manager | 1 | 12,127 | 4.9 % | 1,594 | 220,722 |
+| ToT histogram (without its SRAM) | 1 | 9,444 | 3.8 % | 1,231 | 153,028 |
 | skid buffer | 4 | 9,404 | 3.8 % | 2,306 | 189,247 |
 | lane framer (with its pattern generator) | 4 | 7,900 | 3.2 % | 812 | 116,776 |
-| ToT packer | 1 | 5,744 | 2.3 % | 549 | 83,803 |
-| hit-map encoder | 1 | 5,125 | 2.0 % | 593 | 80,016 |
+| ToT packer | 1 | 5,743 | 2.3 % | 549 | 84,580 |
+| hit-map encoder | 1 | 5,125 | 2.1 % | 593 | 80,016 |
 | registers | 1 | 4,231 | 1.7 % | 504 | 64,203 |
 | lane distributor | 1 | 1,503 | 0.6 % | 230 | 26,411 |
 | block splitter | 1 | 533 | 0.2 % | 72 | 8,265 |
@@ -323,7 +323,7 @@ or a weakness found, with its reason. No test is in
   ideal clock (no clock tree, no gating-cell delay), so placement will use
   part of the +3.77 ns. The figure `make synth` prints before buffering is
   not a timing result. The cell count depends on how ABC is split (535,256
-  cells flat for an earlier RTL, 250,542 one unit at a time).
+  cells flat for an earlier RTL, 249,541 one unit at a time).
 - Unit timing is before placement, without wire load or clock latency. It
   times the reset input only after sizing, when the reset is buffered. In
   layout a unit's own clock latency counts against its outputs.
