@@ -57,7 +57,12 @@ power_case() {
   scale=$((sim_ps / clock_ps))
   ((scale >= 1 && scale * clock_ps == sim_ps)) ||
     fail "simulated clock of ${sim_ps} ps is not a whole multiple of ${clock_ps} ps"
+  # Real variables are dropped. They are testbench probes, never netlist
+  # pins, and OpenSTA's VCD reader takes a real value's identifier that
+  # starts with # for a time stamp.
   awk -v end="${end_ps}" -v scale="${scale}" '
+    /^[ \t]*\$var real / { next }
+    /^r/ { next }
     /^#/ {
       t = substr($0, 2) + 0
       if (t > end) exit
