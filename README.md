@@ -157,7 +157,7 @@ testbenches.
 | Connections through logic on both sides of a unit boundary | 54, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake among them) | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 123 connections, 119 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
-| Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 5.86 mW at 1e-6 and 1 MHz triggers (5.06 sequential, 0.41 combinational, 0.38 clock, 0.01 SRAM), 49.6 mW at 1e-3 (37.7, 8.70, 2.81, 0.40), 100 % of 898,537 cell pins annotated from the VCD | reported | `make power` |
+| Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 5.87 mW at 1e-6 and 1 MHz triggers (5.06 sequential, 0.42 combinational, 0.38 clock, 0.01 SRAM), 49.7 mW at 1e-3 (37.7, 8.81, 2.81, 0.40), 100 % of 895,104 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the eight-group event builder misses slow-corner setup by 0.191 ns on its view-to-pop loop, the EoC buffer's run with the SRAM hold uncertainty and the hit-map encoder's run did not finish; the trigger manager passes on the current SDC, and twelve units on the previous SDC, whose budgets are the same (table below, known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
