@@ -5,17 +5,17 @@ Findings 1 to 10 were found in the plan before design work, with only the
 requirements and the plan at hand, and findings 11 to 15 in a second reading
 of the plan and the requirements. Findings 16 to 20 come from the change that
 stores each entry once between the EoC buffer's SRAM read register and the
-builder's select, worked through its plan before the RTL was written.
-Finding 21 is the registered view that took the loop from the EoC view to the
+builder's select, worked through its plan before the RTL was written. Finding
+21 is the registered view that took the loop from the EoC view to the
 builder's pop off zero slack. Findings 22 to 26 come from the link test
-patterns, and findings 27 to 30 from the ToT histogram, each worked through
-its plan before the RTL was written, with only the requirements and the plan
-at hand. Each finding below was worked as a concrete case. The table gives
-the case, its severity, the fix now in the design, and the test or run that
-covers it. Test names are those of ``make test`` (``top_`` tests in
-``dv/tests/top_tests.txt``, ``unit_`` tests under ``dv/unit``). A formal task
-is named by its directory under ``dv/formal`` and its task in the ``.sby``
-file.
+patterns, findings 27 to 30 from the ToT histogram and findings 31 to 35 from
+the self-triggered mode, each worked through its plan before the RTL was
+written, with only the requirements and the plan at hand. Each finding below
+was worked as a concrete case. The table gives the case, its severity, the fix
+now in the design, and the test or run that covers it. Test names are those of
+``make test`` (``top_`` tests in ``dv/tests/top_tests.txt``, ``unit_`` tests
+under ``dv/unit``). A formal task is named by its directory under
+``dv/formal`` and its task in the ``.sby`` file.
 
 .. list-table::
    :header-rows: 1
@@ -378,3 +378,68 @@ file.
        name (``RM_IHPSG13_1P_256x64_c2_bm_bist``).
      - ``make synth``: 27 macros and 2.52 mm^2 of SRAM, all of
        ``RM_IHPSG13_1P_256x64_c2_bm_bist``
+   * - 31
+     - ``SELF_TRIG_DELAY`` = 500 and nine pulses 3 cycles apart. Each
+       candidate waited in an 8-entry queue for the whole delay, so the
+       ninth was dropped with 64 ITAGs free. At one candidate every 80
+       cycles and a delay of 1000, about 44 % of the candidates were lost.
+     - medium
+     - The delay is a ring of 1,024 bits indexed by the cycle in which each
+       candidate falls due, read and cleared every cycle, so nothing is
+       dropped at the delay.
+     - ``top_st_burst_delay_max`` (bursts at the dead-time spacing with
+       ``SELF_TRIG_DELAY`` at 1023, every strobe exactly at P + D) and
+       ``top_st_delay_range`` (the same rule at the minimum of 4)
+   * - 32
+     - The 16-bit timestamp wraps every 819.2 us, so events of two chips
+       819.2 us apart carry the same value, and nothing in the streams
+       orders events further apart.
+     - medium
+     - The field stays 16 bits. A receiver extends it by the event's
+       arrival time, which is exact while an event leaves within 32,768
+       cycles of its pulse. The specification states the bound and the
+       conditions under which the chip keeps it.
+     - ``top_st_timestamp_wrap`` (the counter runs through its wrap with
+       events on both sides), and every self-triggered test prints its
+       longest pulse-to-lane time against the bound
+   * - 33
+     - ``ENABLE`` is cleared in the cycle in which a pulse is registered,
+       and the gated branch freezes the port register at 1. Much later
+       ``ENABLE`` is set while the branch is still off, and its first
+       clocked cycle takes the stale pulse as a candidate, which gives a
+       false event and a false dead time that loses a real pulse without a
+       count.
+     - high
+     - The branch request includes a flop that the registers set for any
+       write of ``SELF_TRIG``, ``SELF_TRIG_DELAY`` or ``SELF_TRIG_DEAD``,
+       and every such write clears the ring, the port register, the dead
+       counter and the due flop.
+     - ``top_st_enable_clear_pulse`` (gating on, a pulse in the cycle of the
+       ``ENABLE`` clear, then ``ENABLE`` set on a gated branch, no event
+       without a pulse and the next real pulse triggering)
+   * - 34
+     - ``SELF_TRIG_DELAY`` written below the path depth, or a ``TIMESTAMP``
+       load after the flush it caused. The head's due cycle has passed, an
+       equality compare waits a full counter lap, the queue fills, and the
+       head then strobes the hits of an unrelated cycle.
+     - high (hang)
+     - A write outside the range stores the nearest legal value (4 to 1023).
+       The ring has no compare, and its pointer is not the loadable
+       timestamp counter.
+     - ``top_st_delay_range`` (writes of 0, 4, 1023 and 0xFFFF, read back
+       and run) and ``top_st_timestamp_load`` (a load with candidates
+       pending, strobes in their cycles and timestamps from the loaded
+       count)
+   * - 35
+     - Pulses every few cycles while a serializer stalls for 500 cycles. 64
+       triggers are in flight and the next self-triggers are refused, but a
+       model that sees only the pulses and the registers predicts their
+       events, so the scoreboard fails a correct design, or the tests avoid
+       stalls.
+     - medium
+     - The model predicts the candidates, due cycles, tags and timestamps.
+       The scoreboard takes the refusals from the output (a candidate with
+       no event), checks their number against ``TRIG_REFUSED`` and requires
+       a refused cycle's hits to be absent.
+     - ``top_st_stall_refusals`` (serializer stalls with 64 in flight,
+       refusals counted against ``TRIG_REFUSED``)

@@ -5,7 +5,8 @@ Sibuyan-ROC is the readout periphery of a 384 x 384 hybrid pixel matrix.
 The matrix is 48 core columns (ccol 1 to 48, eight pixels wide) of 192
 quarter rows (qrow 0 to 191). A region is one quarter row of one core column:
 2 rows x 8 columns = 16 pixels, each with a 4-bit ToT. The block takes
-triggers on an 8-bit command port, reads the triggered regions over 48
+triggers on an 8-bit command port, or in self-triggered mode makes its own
+from the hit-or signals of the matrix. It reads the triggered regions over 48
 column buses, builds events in trigger order, encodes them into streams, cuts
 the streams into 64-bit blocks and deals the blocks over one to four lanes.
 
@@ -66,6 +67,11 @@ Top-level ports
      - out
      - 1
      - drop every mark and every pending answer, held high during reset
+   * - ``i_hit_or[c]``
+     - in
+     - 48 x 1
+     - one-cycle pulse in a cycle in which a pixel of column c (0-based,
+       ccol = c + 1) crosses threshold, see "Self-triggered mode"
    * - ``o_col_probe[g]``
      - out
      - 8 x 1
@@ -218,6 +224,16 @@ accepted triggers and ``IN_FLIGHT`` gives the number in flight. ``IN_FLIGHT``
 follows a strobe or a retirement within three cycles, and a read that samples
 inside that window may see either value.
 
+Triggers come from two sources, trigger commands and the self-trigger unit,
+and at most one trigger is accepted per cycle. A self-trigger is decided in
+the cycle in which it falls due, with the same rule of 64 in flight. A trigger
+command is also refused while ``SELF_TRIG.ENABLE`` is set and when a
+self-trigger is decided in the same cycle, as given under "Self-triggered
+mode". ``TRIG_ACCEPTED`` and ``TRIG_REFUSED`` count triggers of both kinds,
+and ``TRIG_REFUSED`` counts two in a cycle in which a trigger command and a
+self-trigger are both refused. Accepted triggers of both kinds share the ITAG
+ring, the strobe and the trigger order.
+
 Column bus
 ----------
 
@@ -326,12 +342,12 @@ next non-idle block from lane 0, 1, and so on. An inactive lane has
 after its last block has been accepted.
 
 Format change. The format is the hit-map mode, ToT enable, chip-ID enable,
-chip ID and lane count. It is taken once per stream. When a stream's format
-differs from the previous stream's, the distributor first sends one format
-marker block on every lane that was active, each after that lane's last block
-of the old format, and then restarts the deal at lane 0 with the new lane
-count. The format marker is not part of the dealt sequence. After reset the
-format is the registers' reset values, and no marker is sent for it.
+chip ID, timestamp enable and lane count. It is taken once per stream. When a
+stream's format differs from the previous stream's, the distributor first
+sends one format marker block on every lane that was active, each after that
+lane's last block of the old format, and then restarts the deal at lane 0 with
+the new lane count. The format marker is not part of the dealt sequence. After
+reset the format is the registers' reset values, and no marker is sent for it.
 
 Read-back. A register read produces one read-back block. Read-back blocks
 join the dealt sequence through a queue of four. While data blocks wait, at
@@ -365,8 +381,9 @@ The first byte of a control block gives its type. Unused bits are zero.
        ``HIST_DATA`` read (zero for any other read)
    * - format marker
      - ``8'h03``
-     - bits 6:0 the new format: bit 0 tree mode, bit 1 ToT enable, bit 2
-       chip-ID enable, bits 4:3 chip ID, bits 6:5 lane code
+     - bits 7:0 the new format: bit 0 tree mode, bit 1 ToT enable, bit 2
+       chip-ID enable, bits 4:3 chip ID, bits 6:5 lane code, bit 7 timestamp
+       enable
    * - test start
      - ``8'h04``
      - bits 18:16 the pattern code, bits 15:0 the fixed word, as under
@@ -638,6 +655,177 @@ counted twice. A lane-count change, a hit-limit or format write during a scan
 changes nothing in the histogram beyond the regions that the builder hands
 on.
 
+Self-triggered mode
+-------------------
+
+In self-triggered mode the block makes its own triggers from the hit-or
+inputs instead of taking them on the command port, for source scans and
+cosmics where no trigger system runs. Every event can carry a 16-bit
+timestamp, so that the events of one chip, and of several chips loaded
+together, can be put in time order and matched. The mode is on while
+``SELF_TRIG.ENABLE`` is set. With it clear the block behaves as in the
+sections above, except that the timestamp counter runs and
+``FORMAT.TIMESTAMP`` can add a timestamp to the events of trigger commands.
+
+Hit-or inputs. ``i_hit_or[c]`` is a one-cycle pulse in a cycle in which a
+pixel of column c crosses threshold. The matrix does the edge detection, so a
+long discriminator output gives one pulse. The matrix keeps every hit in its
+latency buffer, and a strobe on ``o_mat_trig`` in cycle T marks the hits
+whose pulse was in cycle T - L, where L is the matrix latency. Software sets
+``SELF_TRIG_DELAY`` to L, so that every self-trigger marks the hits of its
+own pulse cycle. The register takes 4 to 1023. The minimum is the depth of
+the path from the port to the strobe, so the block serves a matrix latency
+of 4 to 1023 cycles.
+
+Candidates. In this section P is a cycle with a pulse on ``i_hit_or`` and D
+is the value that ``SELF_TRIG_DELAY`` holds in cycle P + 1. The pulses are
+registered at the port, and cycle P + 1 is a candidate when all of these hold
+in it:
+
+* a pulse of cycle P is on an input of a column group whose bit is set in
+  ``SELF_TRIG.GROUPS`` (bit g covers ``i_hit_or`` bits 6g to 6g + 5)
+* ``SELF_TRIG.ENABLE`` is set
+* no dead time runs
+* no clearing write takes effect (see "Clearing writes" below)
+
+Every cycle in which an input is high counts as a pulse of that cycle, and
+pulses of several columns in one cycle make one candidate. A pulse of a
+masked group is ignored. We call the candidate of cycle P + 1 the candidate
+of P.
+
+Dead time. The candidate of P starts a dead time of DEAD cycles, where DEAD is
+the value that ``SELF_TRIG_DEAD`` holds in cycle P + 1. The pulses of cycles
+P + 1 to P + DEAD are ignored, and a pulse in cycle P + DEAD + 1 can be a
+candidate again. An ignored pulse is not counted and does not extend the dead
+time. Candidates are therefore at least DEAD + 1 cycles apart, and never
+closer than three cycles, the fastest rate of trigger commands.
+
+Delay and strobe. The unit holds every candidate until it falls due, in cycle
+P + D - 1. It keeps one bit for each of the next 1,024 cycles, so any number
+of candidates can wait at once and none is dropped at the delay. In its due
+cycle the candidate is handed to the trigger manager as a self-trigger and
+decided in that cycle. It is never held or delayed, because a strobe one cycle
+late would mark the hits of another cycle. An accepted self-trigger gives
+``o_mat_trig`` in cycle P + D exactly and produces one event, in trigger order
+with every other trigger. A due self-trigger is decided whatever ``ENABLE``
+holds in its due cycle, and one that falls due with 64 in flight is refused.
+``TRIG_REFUSED`` counts it, no strobe is given, its hits are never marked and
+it produces no event. A retirement in the same cycle does not rescue it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - cycle
+     - step
+   * - P
+     - pulse on ``i_hit_or``
+   * - P + 1
+     - candidate, judged with ``SELF_TRIG`` and ``SELF_TRIG_DEAD`` as held in
+       this cycle, and its due cycle set from D
+   * - P + 1 to P + DEAD
+     - pulses ignored
+   * - P + D - 1
+     - due, and decided by the trigger manager with its tag and timestamp
+   * - P + D
+     - ``o_mat_trig`` with the next ITAGL, if accepted
+
+Tags. The trigger tag of a self-trigger comes from the unit's own 8-bit tag
+counter. The counter is 0 after reset and steps at every self-trigger that
+falls due, accepted or refused, so the k-th self-trigger to fall due after
+reset (counting from 0) carries tag k mod 256. Register writes and the clear
+command leave the counter alone.
+
+Trigger commands. A trigger command is decided in the cycle after its last
+symbol, as in triggered mode. It is refused when, in that cycle,
+``SELF_TRIG.ENABLE`` is set or a self-trigger is decided. ``TRIG_REFUSED``
+counts it, no strobe is given and it produces no event. When a refused
+command and a self-trigger refused with 64 in flight meet in one cycle,
+``TRIG_REFUSED`` counts two. A trigger decided in cycle t sees the ``ENABLE``
+value that the register holds in cycle t. A write is applied at the second
+edge after its last symbol and commands follow one another on the port, so a
+trigger command that comes before an ``ENABLE`` write on the port sees the
+old value and one that comes after it sees the new value. Trigger commands
+accepted before ``ENABLE`` rises are read out as usual, in trigger order
+ahead of the self-triggers accepted after them.
+
+Timestamp counter. The counter is 16 bits, triplicated and voted. It counts
+one per clock cycle in both modes and wraps from ``16'hFFFF`` to 0 every
+65,536 cycles (819.2 us). Below, C(t) is its value in cycle t. It is 0 in the
+first cycle after reset. A ``TIMESTAMP`` write loads it and a read returns
+its value, in the cycles given under "Timing of register access". After a
+load it counts on from the written value, so chips that get the write in the
+same cycle on a shared command line hold the same count from then on.
+
+Event timestamp. The event of a trigger decided in cycle t carries the
+timestamp C(t) + 1 - D modulo 65,536, with D the value that
+``SELF_TRIG_DELAY`` holds in cycle t. The strobe is in cycle t + 1, so when
+no load comes between, this is the count D cycles before the strobe:
+
+* For a self-trigger of pulse cycle P it is C(P).
+* For a trigger command whose last symbol is in cycle u it is C(u + 2 - D).
+  With ``SELF_TRIG_DELAY`` equal to the matrix latency, that is the cycle in
+  which the hits that the strobe marks crossed threshold.
+
+The timestamp is stored at acceptance beside the trigger tag, and the event
+carries it unchanged. ``FORMAT.TIMESTAMP`` puts it into the stream, as given
+under "Stream format".
+
+Extending the timestamp. The field wraps every 819.2 us, so a receiver
+extends it by the time at which the event arrives. It takes as the event's
+time the latest count, at or before the arrival, that equals the field
+modulo 65,536. This is exact while the arrival comes less than 65,536 cycles
+after the cycle that the timestamp names. The block keeps its share, the
+pulse-to-lane time, below 32,768 cycles, and leaves the other half of the
+wrap to the path from the lanes to the receiver and to the offset of the
+receiver's count. The pulse-to-lane time of an event runs from the cycle that
+its timestamp names to the cycle in which a serializer takes the last block
+that holds a bit of the event. The block keeps it below 32,768 cycles when:
+
+* the serializers take blocks at the lane rate, with stalls that are short
+  against the bound
+* no link test holds the deal
+* the trigger rate and the occupancy stay within what the readout and the
+  lanes sustain, so that no backlog builds up and the 64 triggers that can be
+  in flight after a burst are read out well within the bound
+* ``SELF_TRIG_DELAY`` stays well below the bound, as its maximum of 1023 does
+* the ToT histogram does not hold the readout (``HIST_CTRL.ENABLE`` clear, or
+  a window that few regions fall into)
+
+The block does not enforce the bound, and an event that leaves later is sent
+as usual. No pulse-to-lane figure is specified here. The self-triggered tests
+report the longest one they see against the bound.
+
+Clearing writes. A write of ``SELF_TRIG``, ``SELF_TRIG_DELAY`` or
+``SELF_TRIG_DEAD`` clears the self-trigger unit, because the candidates it
+holds were taken under the old setting. Every such write clears, also one
+that leaves the value unchanged. With the write's last symbol in cycle s, the
+register holds the new value from cycle s + 2, and:
+
+* a candidate that falls due in cycle s + 2 or earlier is decided as usual,
+  and the tag counter steps for it
+* every candidate that would fall due after cycle s + 2 is dropped, with no
+  strobe, no event and no count
+* the pulses of cycles s + 1 and s + 2 are ignored
+* the dead time ends, so the pulses from cycle s + 3 on are judged with the
+  new setting alone
+
+The timestamp of a self-trigger that falls due in cycle s + 2 of a
+``SELF_TRIG_DELAY`` write is formed with the new value, so it is C(P) plus
+the old value less the new one. Its strobe is in P + D as before, with D the
+old value. A ``TIMESTAMP`` write and the clear command do not clear the
+unit.
+
+Power. The self-trigger unit has its own clock branch. It runs while the voted
+``SELF_TRIG.ENABLE`` is set, in cycle s + 2 of every clearing write, and in
+every cycle in which a self-trigger falls due. With ``ENABLE`` clear the
+branch is off and the pulses on ``i_hit_or`` are not looked at. The timestamp
+counter's 48 flops run on the free-running clock in both modes, and the
+trigger table, which holds the timestamps beside the tags, is clocked per
+trigger as before. In self-triggered mode the rest of the block wakes per
+trigger as in triggered mode, and the self-trigger branch runs in every
+cycle.
+
 Stream format
 -------------
 
@@ -650,6 +838,9 @@ Per event:
 #. The tag. The first event of a stream starts with its 8-bit trigger tag.
    Every later event of the stream starts with an 11-bit internal-tag field,
    ``3'b111`` followed by the 8-bit trigger tag.
+#. The timestamp, only when the stream's format has ``FORMAT.TIMESTAMP``
+   set: the event's 16-bit timestamp (see "Self-triggered mode"), right after
+   the tag field, in every event of the stream.
 #. The event's regions, in ascending ccol and, within a ccol, ascending qrow.
    For each region:
 
@@ -664,18 +855,22 @@ Per event:
 
 #. For a truncated event only, the truncation marker: the 6-bit code
    ``110111`` (55) in a ccol position, after a region with islast set or right
-   after the tag.
+   after the tag (after the timestamp, when the format has one).
 
-An empty event is its tag alone, followed by the marker if it is truncated.
+An empty event is its tag, then its timestamp when the format has one, and
+the marker if it is truncated. A truncated event with regions is its tag, its
+timestamp when the format has one, its regions and the marker.
 The stream ends with zero padding: a ccol position that reads ``000000``, or
 the end of the stream's last block. No block is added only to hold an end
 code.
 
 A decoder reads 6 bits at each ccol position: ``000000`` ends the stream,
-``111xxx`` starts an internal tag (5 more bits), ``110111`` ends the event as
-truncated, 1 to 48 is a ccol. Codes 49 to 54 are never sent. When fewer
-than 6 bits of the block remain at a ccol position, the next block decides:
-if it has NS set, or no block follows, the stream has ended.
+``111xxx`` starts an internal tag (5 more bits, then the timestamp if the
+format has one), ``110111`` ends the event as truncated, 1 to 48 is a ccol.
+The first ccol position of an event comes after its timestamp. Codes 49 to 54
+are never sent. When fewer than 6 bits of the block remain at a ccol position,
+the next block decides: if it has NS set, or no block follows, the stream has
+ended.
 
 Hit maps
 ^^^^^^^^
@@ -731,9 +926,12 @@ Registers
 Addresses are 8 bits and data 16 bits. Configuration registers are
 triplicated and voted. For a numeric register the whole 16-bit word written
 is compared with the legal range, and a value outside it stores the nearest
-legal value (0x0101 written to EVENTS_PER_STREAM stores 16, and any value
-above 2 written to LANES stores 2). Bits outside the fields of FORMAT,
-POWER, LINK_TEST and HIST_CTRL are ignored, and every 3-bit pattern code is legal. Read-back shows the stored value. Reads of an unmapped
+legal value (0x0101 written to EVENTS_PER_STREAM stores 16, any value
+above 2 written to LANES stores 2, 0 and 0xFFFF written to SELF_TRIG_DELAY
+store 4 and 1023, and 0 or 1 written to SELF_TRIG_DEAD stores 2). Bits
+outside the fields of FORMAT, POWER, LINK_TEST, HIST_CTRL and SELF_TRIG are
+ignored, and every 3-bit pattern code is legal. Read-back shows the stored
+value, and for TIMESTAMP the count. Reads of an unmapped
 address return 0. Writes to an unmapped or read-only address are
 ignored. Counters are 16 bits, saturate at ``16'hFFFF`` and are cleared by a
 write of any value. The C header ``sw/sby_regs.h`` carries the same map.
@@ -750,7 +948,9 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
    * - 0x00
      - FORMAT
      - RW
-     - [0] TREE (hit-map mode, 1 = binary tree), [1] TOT_EN, [2] CHIPID_EN, [4:3] CHIP_ID
+     - [0] TREE (hit-map mode, 1 = binary tree), [1] TOT_EN, [2] CHIPID_EN,
+       [4:3] CHIP_ID, [5] TIMESTAMP (a 16-bit timestamp after the tag of
+       every event)
      - 0x0002
    * - 0x01
      - LANES
@@ -823,12 +1023,14 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
    * - 0x10
      - TRIG_ACCEPTED
      - counter
-     - accepted triggers
+     - accepted triggers, trigger commands and self-triggers
      - 0
    * - 0x11
      - TRIG_REFUSED
      - counter
-     - triggers refused with 64 in flight
+     - refused triggers of both kinds: with 64 in flight, and trigger
+       commands in self-triggered mode. It can count two in one cycle, and
+       two at ``16'hFFFE`` leave ``16'hFFFF``
      - 0
    * - 0x12
      - EOC_OVERFLOW
@@ -892,6 +1094,28 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
      - RO
      - constant 0x5B01
      - 0x5B01
+   * - 0x20
+     - SELF_TRIG
+     - RW
+     - [0] ENABLE, self-triggered mode on. [15:8] GROUPS, bit g unmasks the
+       hit-or inputs of column group g
+     - 0xFF00
+   * - 0x21
+     - SELF_TRIG_DELAY
+     - RW
+     - [9:0] cycles from a pulse on ``i_hit_or`` to ``o_mat_trig``, 4 to 1023
+     - 128
+   * - 0x22
+     - SELF_TRIG_DEAD
+     - RW
+     - [7:0] dead time after a candidate, in cycles, 2 to 255
+     - 16
+   * - 0x23
+     - TIMESTAMP
+     - RW
+     - [15:0] the timestamp counter. A write loads it, a read returns the
+       count
+     - 0
 
 Timing of register access:
 
@@ -905,8 +1129,9 @@ Timing of register access:
   zero. The write wins and that increment is lost.
 * A counter counts its cause within three cycles of the cause at the ports.
   The exact cycle is not specified.
-* The event builder takes a snapshot of FORMAT, LANES, EVENTS_PER_STREAM and
-  HIT_LIMIT when it admits the first event of a stream. A write therefore
+* The event builder takes a snapshot of FORMAT (``TIMESTAMP`` included),
+  LANES, EVENTS_PER_STREAM and HIT_LIMIT when it admits the first event of a
+  stream. A write therefore
   takes effect at the first stream admitted after it, and never splits a
   stream. COL_TIMEOUT, EOC_WATERMARK, SERVICE_PERIOD and POWER take effect
   at once. From the cycle after the write is applied, a wait already in
@@ -920,6 +1145,13 @@ Timing of register access:
   register holds the written value, and a HIST_DATA read returns its
   read-back block one edge later than other reads, as given under "ToT
   histogram".
+* SELF_TRIG, SELF_TRIG_DELAY and SELF_TRIG_DEAD are acted on from the first
+  cycle in which the register holds the written value, and every write of
+  them clears the self-trigger unit, as given under "Self-triggered mode".
+* A TIMESTAMP write whose last symbol is in cycle s loads the counter at the
+  same edge as any other write, so the counter holds the written value V in
+  cycle s + 2 and V + k in cycle s + 2 + k. A TIMESTAMP read whose last
+  symbol is in cycle s returns the count of cycle s + 1.
 
 Events, streams and truncation
 ------------------------------
@@ -989,7 +1221,12 @@ accepted before the clear still produces exactly one event, in order:
   follows it in the same ccol, which it already holds, with islast set, so
   that the stream stays decodable. Only the regions behind it are dropped.
 * Every other trigger in flight at the clear leaves as an empty truncated
-  event (its tag and the marker).
+  event (its tag, its timestamp when the format has one, and the marker).
+
+A clear whose last symbol is in cycle c raises ``o_mat_clear`` in cycle
+c + 1. The triggers accepted before it are those decided in cycle c or
+earlier, so a trigger command whose last symbol is in cycle c - 1 has its
+strobe in the cycle of ``o_mat_clear``.
 
 Triggers accepted after the clear are read out normally. A clear does not
 touch the read-back queue, so every read decoded before it still gets its
@@ -1011,6 +1248,15 @@ histogram clears its SRAM by a walk of 256 cycles. A command whose
 symbols straddle the end of reset is not decoded, because the decoder needs
 sync first.
 
+The block has one clock domain, so this reset is also the reset of the
+self-trigger unit and the timestamp counter. The register of the ``i_hit_or``
+inputs is held at zero in every cycle with ``i_rst_n`` low, so no pulse of a
+reset cycle is acted on. After reset the self-trigger unit holds no candidate
+and no dead time, its tag counter is 0, and ``SELF_TRIG.ENABLE`` is clear, so
+no pulse is acted on until software sets it. The timestamp counter holds 0
+during reset and in the first cycle after it, and counts on from there, so
+its value k cycles after that first cycle is k modulo 65,536.
+
 Where requests meet
 -------------------
 
@@ -1019,7 +1265,8 @@ Where requests meet
 
    * - requests
      - outcome
-   * - trigger with 64 in flight and a retirement in the same cycle
+   * - trigger of either kind with 64 in flight and a retirement in the same
+       cycle
      - the trigger is refused
    * - clear and the strobe of an earlier trigger in one cycle
      - the trigger's marks are dropped, and it leaves as an empty truncated
@@ -1031,15 +1278,17 @@ Where requests meet
        counted, and the segment flagged truncated
    * - counter write and increment in one cycle
      - the counter reads zero afterwards
-   * - write of a triplicated register (a configuration register, or a
-       pointer or tag entry of the trigger manager) and an upset of one of
-       its copies in one cycle
+   * - write of a triplicated register (a configuration register, the
+       timestamp counter, which is written in every cycle, or a pointer or
+       table entry of the trigger manager) and an upset of one of its copies
+       in one cycle
      - the write loads all three copies, and ``SEU_CORRECTED`` counts one
    * - register read judged in the cycle in which a block leaves a full
        read-back queue
      - the read may be taken or dropped, and ``READBACK_DROPPED`` counts
        exactly the reads that get no read-back block
-   * - register write during a stream
+   * - write of FORMAT, LANES, EVENTS_PER_STREAM or HIT_LIMIT during a
+       stream
      - takes effect at the next stream admitted
    * - write of COL_TIMEOUT, EOC_WATERMARK or SERVICE_PERIOD while a wait
        that uses it is in progress
@@ -1121,3 +1370,69 @@ Where requests meet
    * - chip clear during a scan
      - the histogram is not touched, and the regions that finish the events
        in flight are counted
+   * - trigger command decided in the cycle in which a self-trigger is
+       decided
+     - the command is refused and counted, and the self-trigger is decided
+       alone. ``TRIG_REFUSED`` counts two if the self-trigger is refused too
+   * - trigger commands in flight when ``SELF_TRIG.ENABLE`` is set, or
+       self-triggers in flight when it is cleared
+     - they are read out as usual and leave in trigger order. Trigger
+       commands that come after the write on the port see the new value
+   * - pulse on ``i_hit_or`` near a write of ``SELF_TRIG``,
+       ``SELF_TRIG_DELAY`` or ``SELF_TRIG_DEAD`` whose last symbol is in
+       cycle s
+     - a pulse in cycle s + 1 or s + 2 is ignored. An earlier pulse is
+       judged with the old setting, and its candidate is dropped unless it
+       falls due by cycle s + 2. Pulses from cycle s + 3 on are judged with
+       the new setting, as given under "Self-triggered mode"
+   * - self-trigger that falls due in cycle s + 2 of a clearing write whose
+       last symbol is in cycle s
+     - it is decided as usual, the tag counter steps, and the timestamp uses
+       the ``SELF_TRIG_DELAY`` value held in cycle s + 2
+   * - ``SELF_TRIG_DELAY`` write, with last symbol in cycle s, with
+       candidates pending
+     - every candidate that would fall due after cycle s + 2 is dropped. It
+       gives no strobe and no event, is not counted and does not step the
+       tag counter
+   * - ``SELF_TRIG_DEAD`` write, with last symbol in cycle s, during a dead
+       time
+     - the dead time ends, and pulses from cycle s + 3 on are judged with the
+       new value
+   * - write of ``SELF_TRIG`` that leaves the stored value unchanged
+     - it clears the self-trigger unit like any other write of it
+   * - pulses of several columns in one cycle, of masked and unmasked groups
+     - one candidate if any of them is in an unmasked group, otherwise none
+   * - self-trigger decided in a cycle near a chip clear whose last symbol
+       is in cycle c
+     - decided in cycle c or earlier, it meets the clear exactly as a
+       trigger command decided in the same cycle and is accepted before the
+       clear. Decided in c, its strobe comes with ``o_mat_clear``, its marks
+       are dropped and it leaves as an empty truncated event (its tag, its
+       timestamp when the format has one, and the marker). Decided in cycle
+       c + 1, the cycle of ``o_mat_clear`` in which no trigger command can be
+       decided, or later, it is accepted after the clear, its strobe follows
+       ``o_mat_clear`` and it is read out normally
+   * - self-trigger while the empty truncated events of a clear still leave
+     - decided against the triggers in flight as at any time, and read out
+       normally after the clear's events, in trigger order
+   * - ``TIMESTAMP`` load, with last symbol in cycle s, near a strobe
+     - a trigger decided in cycle s + 1 or earlier (strobe in s + 2 or
+       earlier) carries a timestamp from the old count, and one decided in
+       s + 2 or later a timestamp from the loaded count. The strobe cycles
+       do not change
+   * - ``TIMESTAMP`` load of the value V, with last symbol in cycle s, with
+       candidates pending
+     - they fall due and strobe in their own cycles, because the unit's delay
+       does not use the counter. A self-trigger of pulse cycle P decided in
+       cycle s + 2 or later carries V + P - (s + 2), its pulse cycle on the
+       loaded count
+   * - self-trigger during a link test
+     - as at any other time. Self-triggers are accepted until 64 are in
+       flight and refused and counted after that, and their events leave
+       after the test. The time behind the stopped deal counts in their
+       pulse-to-lane time
+   * - ``FORMAT.TIMESTAMP`` change with a backlog
+     - takes effect at the next stream admitted, like any format change.
+       Every lane that was active sends a format marker with the new bit 7
+       before that stream, and the streams already admitted keep the old
+       setting

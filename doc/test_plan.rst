@@ -172,6 +172,9 @@ Features and tests
      - ``top_power_low_occ``, ``top_power_low_occ_four_lanes``,
        ``top_power_high_occ``, ``top_upsets``
      - none at the ports (``counters_cg`` for SEU_CORRECTED)
+   * - Self-triggered mode, timestamps and their meetings
+     - the tests under "Self-triggered mode" below
+     - ``st_cases_cg``, ``register_access_cg``, ``register_clamps_cg``
 
 The measured targets are checked by the tests below and reported in the
 README. They are not cover points.
@@ -953,11 +956,11 @@ Registers and read-back
      - bins
      - sampled
    * - ``register_access_cg.read``
-     - each of the 28 mapped addresses, unmapped (0x0A, 0x0F, 0x1B, 0x1E
-       and 0x20 up)
+     - each of the 32 mapped addresses, unmapped (0x0A, 0x0F, 0x1B, 0x1E
+       and 0x24 up)
      - every decoded read
    * - ``register_access_cg.written``
-     - each of the 13 configuration registers and 10 counters, read-only,
+     - each of the 17 configuration registers and 10 counters, read-only,
        the histogram's read-only ``HIST_DATA`` and ``HIST_STATUS``,
        unmapped
      - every decoded write
@@ -965,7 +968,8 @@ Registers and read-back
      - FORMAT, POWER and HIST_CTRL with bits outside their fields, LANES 3,
        EVENTS_PER_STREAM 0, above 16 and above its 5-bit field, COL_TIMEOUT
        below 4, EOC_WATERMARK above 512, SERVICE_PERIOD 0, HIST_FIRST above
-       8960, HIST_ADDR above 4095
+       8960, HIST_ADDR above 4095, SELF_TRIG_DELAY below 4 and above 1023,
+       SELF_TRIG_DEAD below 2 and above 255
      - every write that stores a value other than the one written
    * - ``counters_cg.counted``
      - each of the 10 counters read above zero
@@ -1236,6 +1240,205 @@ Every top test that clears prints, at its end, the units that were busy at
 each of its clears, from the same signals as ``clear_stages_cg``.
 ``top_clear_busy_units`` fails unless its own clears find every unit busy
 at least once.
+
+Self-triggered mode
+-------------------
+
+In these tests the matrix model runs in its self-triggered mode. It puts a
+pulse on ``i_hit_or`` for every column with a hit in a cycle, keeps the hits
+in a latency buffer of L cycles, and a strobe in cycle T marks the hits of
+cycle T - L. L follows the stored ``SELF_TRIG_DELAY``. The scoreboard steps
+the C predictor in every cycle with the pulses and the register values, and
+a second set of the same cycle rules in the testbench must agree with it on
+every candidate, due cycle, tag and timestamp. A due self-trigger with no
+strobe is a refusal, whose hits must be absent. Refusals of both kinds are
+counted against ``TRIG_REFUSED`` and acceptances against ``TRIG_ACCEPTED``
+at the end of every test, and every test prints the longest pulse-to-lane
+time and fails above 32,768 cycles.
+
+The tests that place a command on a cycle queue it behind idle symbols and
+take its last symbol s from the queue, so a write is held from W = s + 2, a
+trigger command is decided in s + 1 and a clear gives ``o_mat_clear`` in
+s + 1. Pulses are then placed relative to that cycle. Each of these tests
+also keeps the strobe cycles it expects and compares them with every
+``o_mat_trig`` seen, and compares the timestamp of each decoded event with
+its own counter model (0 in the first cycle after reset, V from the cycle in
+which a load of V is held).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - test
+     - stimulus
+     - expected at the ports
+   * - ``top_st_single_pulse``
+     - one pulse on an idle chip in ccol 1, 48 and a random one, random
+       delay
+     - the strobe in P + D, the event with its hit and timestamp C(P), and
+       the latency from the pulse and from the strobe to the lane
+   * - ``top_st_random``
+     - random clusters at 1e-5 to 1e-3, one candidate per 80 cycles on
+       average, at one and four lanes, tree mode and ToT off by plusargs
+     - every hit of an accepted cycle once, with its timestamp
+   * - ``top_st_dead_spacing``
+     - clusters at the dead-time spacing for DEAD 2, 3, 7 and 16, with an
+       extra hit cycle at P + DEAD in every third gap
+     - candidates exactly DEAD + 1 apart, the extra cycles ignored
+   * - ``top_st_group_mask``
+     - pulses in masked and unmasked groups, alone and in one cycle
+     - a candidate only with an unmasked pulse, and its event holds the
+       hits of the masked group too
+   * - ``top_st_dead_edges``
+     - pulses at P + 1, P + DEAD and P + DEAD + 1, with DEAD written as 2,
+       16, 255, 0, 1, 300, 0xFFFF and 3
+     - the first two ignored, the third a candidate, stored values 2 and 255
+       for the words outside the range
+   * - ``top_st_delay_range``
+     - ``SELF_TRIG_DELAY`` written as 0, 4, 3, 1023, 1024, 0xFFFF, 5 and 1,
+       read back and run
+     - the nearest legal value, every strobe in P + D
+   * - ``top_st_burst_delay_max``
+     - nine pulses three cycles apart, a burst of 30 and one candidate every
+       80 cycles, at the delay 1023 and at 4
+     - every candidate strobes in its own cycle, none lost at the delay
+   * - ``top_st_stall_refusals``
+     - serializers held for 500 cycles and more, a pulse every five cycles
+     - 64 in flight, the later self-triggers refused with their hits absent,
+       ``TRIG_REFUSED`` equal to the missing strobes
+   * - ``top_st_enable_clear_pulse``
+     - gating on, delay 4 and 128: ENABLE cleared with a pulse in W - 4 to
+       W + 1, the branch checked off, ENABLE set again with no pulse, or with
+       pulses in W - 1, W and W + 1; then ``SELF_TRIG_DELAY`` written again
+       with pulses in W - 40 and W - 2
+     - a strobe only for a pulse with P + 1 < W and P + D - 1 <= W; the
+       self-trigger branch off from W + 4 until the next write; no strobe
+       without a new pulse; the pulses in W - 1 and W ignored and the one in
+       W + 1 strobed, so no dead time was left; the pending candidate dropped
+   * - ``top_st_cmd_refused``
+     - trigger commands with ENABLE set, alone and decided in the due cycle
+       of a self-trigger; 64 in flight behind held lanes and twice a command
+       decided in the due cycle of a refused self-trigger; 20 commands in
+       flight when ENABLE is set, with commands right before and right after
+       the write; ENABLE cleared and commands again
+     - no strobe and no event for a refused command, and no event with the
+       tag of one; ``TRIG_REFUSED`` counts every command and two per cycle
+       with 64 in flight; ``IN_FLIGHT`` reads 64; the command before the
+       write accepted and the one after it refused; every event in trigger
+       order with C(t) + 1 - D
+   * - ``top_st_timestamp_load``
+     - delay 200, dead time 2, three TIMESTAMP loads (one of 0) with pulses
+       150, 100 and 47 cycles before W, decisions in W - 2 to W + 4 (a
+       strobe in W) and a pulse after W; two loads in a row
+     - strobes in P + D unchanged; a decision before W carries the old
+       count, one in W or later V + P - W; each TIMESTAMP read returns the
+       count of the cycle after its last symbol
+   * - ``top_st_timestamp_wrap``
+     - delay 100, a load 800 cycles below the wrap and pulses every 20
+       cycles while the counter runs through it, then a load of 0xFF80 with
+       candidates pending and pulses on both sides of the next wrap
+     - at least four events just below and four just above the wraps, each
+       with C(P) modulo 65,536; TIMESTAMP read on both sides
+   * - ``top_st_format_ts_backlog``
+     - four events per stream behind held lanes, FORMAT.TIMESTAMP cleared,
+       set and cleared while the backlog waits (seed 2 at four lanes in
+       tree mode)
+     - each stream in the format of its admission, both settings seen, and
+       one lane-0 marker with the new bit 7 for every change between streams
+   * - ``top_ts_triggered``
+     - triggered mode, FORMAT.TIMESTAMP set, command triggers with
+       ``SELF_TRIG_DELAY`` 1023 right after reset, 4, 128, 77 after a load of
+       5, and 1023 after a random load; then triggers with the bit clear
+     - C(t) + 1 - D for every event, wrapping below zero after reset; no
+       timestamp with the bit clear
+   * - ``top_st_clear``
+     - the clear's cycle measured on the idle chip; strobes of self-triggers
+       from three cycles before to three after ``o_mat_clear``, each with a
+       second event 30 cycles earlier; 30 events behind held lanes, a
+       clear, and self-triggers due every 13 cycles during its drain
+     - ``o_mat_clear`` in the cycle after the clear symbol; a strobe up to
+       the clear's cycle (in it at least once) gives a truncated event, a
+       later one a whole event; the 30 events truncated and every
+       self-trigger of the drain read out whole
+   * - ``top_st_link_test``
+     - 100 pulses 20 cycles apart during a PRBS7 test on lane 0
+     - the first 64 strobe, each pulse strobes in P + D or is refused,
+       ``TRIG_REFUSED`` equal to the pulses without a strobe (at least one),
+       lane 0's test checked block by block to its marker, and every data
+       block after it
+   * - ``top_st_reset_mid_run``
+     - candidates pending and events in flight at resets of 1, 5 and 1
+       cycles, pulses in the last reset cycle and the first cycle after it,
+       sync then, reads of SELF_TRIG and TIMESTAMP, in two rounds a SELF_TRIG
+       write with ENABLE first and pulses in W - 1 and W + 2
+     - no strobe after a reset but the one of W + 2; SELF_TRIG at its reset
+       value or the written one; TIMESTAMP the count from the first cycle
+       after reset; the tags after the last reset count from 0
+   * - ``top_st_power_low_occ``
+     - the mode on with dead time 2, a pulse cycle every 80 cycles on
+       average (at least one cluster at 1e-6), the window of
+       ``top_power_low_occ``
+     - the fraction of clock-enabled flops and of the self-trigger branch
+       printed, every pulse strobed; there is no target for this mode
+   * - ``top_upsets``
+     - after its own upsets, one copy of the timestamp counter and one copy
+       of the timestamp entry of a trigger in flight flipped for one edge
+     - TIMESTAMP reads the count on both sides, the copies rewritten from
+       the vote, SEU_CORRECTED one more for each, the event's timestamp
+       unchanged
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - point
+     - bins
+     - tests
+   * - ``st_cases_cg.kind`` pulses near a write
+     - a pulse in W - 1 and in W of a SELF_TRIG write (the two pulses that
+       a clearing write ignores)
+     - ``top_st_enable_clear_pulse``
+   * - ``st_cases_cg.kind`` clear
+     - a self-trigger's strobe in the cycle of ``o_mat_clear``, and one while
+       the events accepted before the last clear are still being decoded
+     - ``top_st_clear``
+   * - ``st_cases_cg.kind`` loads
+     - a TIMESTAMP load held in a strobe cycle, and one with candidates
+       pending
+     - ``top_st_timestamp_load``, ``top_st_timestamp_wrap``
+   * - ``st_cases_cg.kind.delay_write_pending``
+     - a SELF_TRIG_DELAY write with candidates pending
+     - ``top_st_enable_clear_pulse``
+   * - ``st_cases_cg.kind.strobe_in_link_test``
+     - a self-trigger's strobe while LINK_TEST holds a code
+     - ``top_st_link_test``
+   * - ``st_cases_cg.kind.format_ts_backlog``
+     - a FORMAT write that changes TIMESTAMP with a backlog
+     - ``top_st_format_ts_backlog``
+   * - ``st_cases_cg.kind`` refusals
+     - a trigger command due in the cycle of a self-trigger's strobe, and a
+       command and a self-trigger both refused in one cycle
+     - ``top_st_cmd_refused``
+   * - ``st_cases_cg.kind`` dead time
+     - a candidate DEAD + 1 cycles after the one before, and a pulse in the
+       last cycle of a dead time
+     - ``top_st_dead_edges``, ``top_st_dead_spacing``
+   * - ``st_cases_cg.kind`` delay
+     - a candidate with the delay 4 and one with 1023
+     - ``top_st_delay_range``, ``top_st_burst_delay_max``,
+       ``top_st_enable_clear_pulse``
+   * - ``register_access_cg``, ``register_clamps_cg``
+     - reads and writes of the four registers of the mode, SELF_TRIG_DELAY
+       and SELF_TRIG_DEAD outside their ranges
+     - ``top_st_delay_range``, ``top_st_dead_edges``,
+       ``top_st_reset_mid_run``, ``top_st_timestamp_load``
+
+For ``st_cases_cg`` a self-trigger's strobe is ``o_mat_trig`` with no
+trigger command decided in the cycle before it. The candidates with their
+pulse and strobe cycles come from the C predictor, and a candidate is
+pending from its pulse to its strobe unless a clearing write was held after
+its pulse. A write counts as held two cycles after its last symbol. A pulse
+is a cycle with an ``i_hit_or`` bit high in an unmasked group.
 
 Points reached last
 -------------------

@@ -448,6 +448,70 @@ above to keep the margin, its side must stay within these figures:
 ``o_count``, ``o_saturated``, ``o_walk_start`` and ``o_busy`` leave flops
 and reach the registers at the plain 9.5 ns.
 
+Connections of the self-triggered mode
+--------------------------------------
+
+The event timestamp is the voted count plus one, less the voted
+``SELF_TRIG_DELAY``, so it leaves ``sby_timestamp`` through the counter's
+voter and an adder. The trigger manager only spreads it to the write data of
+its 64 table entries, three copies each. The adder side gets 7.0 ns and the
+trigger manager 4.5 ns. The delay reaches the adder from the registers'
+voter at the plain 9.5 ns, which leaves 4.0 ns for the path from ``i_delay``
+to ``o_event_ts``. The timestamps read from the table go to the builder
+through the same read ports as the tags, so they take the tags' pair.
+
+The counter's disagree flag is a compare of its three copies. It is captured
+in ``sby_status_capture`` like the other status events, so the registers
+count it from a flop and their clock request still leaves flops. The
+self-trigger unit's trigger and tag leave its due flop and tag counter, and
+``o_st_written`` leaves a flop in the registers, so these connections keep the
+plain budgets. The unit's clock request is the OR of the voted ``ENABLE``,
+``o_st_written`` and the due flop, and goes to the power controller without
+an OR in ``sby_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 10 10
+
+   * - driver output
+     - receiver input
+     - out (ns)
+     - in (ns)
+   * - ``timestamp.o_event_ts``
+     - ``trigger_mgr.i_ts``
+     - 7.0
+     - 4.5
+   * - ``trigger_mgr.o_tag_rd_ts``
+     - ``event_builder.i_tag_rd_ts``
+     - 6.5
+     - 5.0
+   * - ``regs.o_st_cfg``
+     - ``self_trigger.i_cfg``, ``trigger_mgr.i_st_enable``,
+       ``timestamp.i_delay``
+     - 2.0
+     - 9.5
+   * - ``timestamp.o_count``
+     - ``regs.i_timestamp``
+     - 2.0
+     - 9.5
+   * - ``timestamp.o_disagree``
+     - ``status_capture.i_ts_disagree``
+     - 3.0
+     - 8.5
+   * - ``cmd_decoder.o_reg_addr``
+     - ``timestamp.i_addr``
+     - 3.0
+     - 8.5
+   * - ``self_trigger.o_clk_req``
+     - ``power_ctrl.i_req``
+     - 10.5
+     - 1.0
+
+These budgets were set by the rules of `Port budgets`_ and have not been
+through ``make unit-timing``, whose unit list does not yet hold
+``sby_self_trigger`` and ``sby_timestamp``. The connection counts given above
+were measured without them.
+
 How unit results compose
 ------------------------
 

@@ -23,6 +23,7 @@ module sby_event_builder
     // TAG TABLE
     output logic       [BEAT_SLOTS-1:0][  ITAG_W-1:0] o_tag_rd_itag,
     input  logic       [BEAT_SLOTS-1:0][   TAG_W-1:0] i_tag_rd_tag,
+    input  logic       [BEAT_SLOTS-1:0][    TS_W-1:0] i_tag_rd_ts,
     output logic       [           2:0]               o_retire_cnt,
     output logic                                      o_hit_limit_trunc,
     // BEATS
@@ -129,6 +130,7 @@ module sby_event_builder
       .o_ready      (sel_ready),
       .o_tag_rd_itag(o_tag_rd_itag),
       .i_tag_rd_tag (i_tag_rd_tag),
+      .i_tag_rd_ts  (i_tag_rd_ts),
       .o_valid      (lim_valid),
       .o_beat       (lim_beat),
       .o_seg_last   (lim_seg_last),

@@ -1,4 +1,4 @@
-// Per-event hit limit, beat compaction and trigger tag lookup.
+// Per-event hit limit, beat compaction and tag table lookup.
 module sby_event_limit
   import sby_pkg::*;
 (
@@ -16,6 +16,7 @@ module sby_event_limit
     // TAG LOOKUP
     output logic      [ BEAT_SLOTS-1:0][ITAG_W-1:0] o_tag_rd_itag,
     input  logic      [ BEAT_SLOTS-1:0][ TAG_W-1:0] i_tag_rd_tag,
+    input  logic      [ BEAT_SLOTS-1:0][  TS_W-1:0] i_tag_rd_ts,
     // LIMITED BEAT
     output logic                                    o_valid,
     output sby_beat_t                               o_beat,
@@ -108,6 +109,7 @@ module sby_event_limit
       limited[k] = i_beat.slot[k];
       if (i_beat.slot[k].ev_start) begin
         limited[k].tag = i_tag_rd_tag[k];
+        limited[k].ts  = i_tag_rd_ts[k];
       end
       if (over[k] && i_beat.slot[k].has_region) begin
         limited[k].has_region = 1'b0;

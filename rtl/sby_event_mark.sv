@@ -240,6 +240,7 @@ module sby_event_mark
     closing.ev_start = 1'b0;
     closing.first_in_stream = 1'b0;
     closing.tag = '0;
+    closing.ts = '0;
     closing.ev_end = 1'b0;
     closing.ev_trunc = 1'b0;
     closing.stream_end = 1'b0;

@@ -38,8 +38,9 @@ module sby_lane_distributor
   localparam int unsigned START_PAD_W = BLOCK_W - CTRL_TYPE_W - LINK_CODE_W - START_CODE_LSB;
   localparam int unsigned RB_PTR_W = $clog2(READBACK_DEPTH);
   localparam int unsigned RB_COUNT_W = RB_PTR_W + 1;
+  localparam int unsigned FORMAT_LOW_W = FMT_W - 1 - LANE_CODE_W;  // FORMAT bits below the lane code
   localparam sby_fmt_t RESET_FMT = sby_fmt_t'({
-    RST_LANES[LANE_CODE_W-1:0], RST_FORMAT[FMT_W-LANE_CODE_W-1:0]
+    RST_FORMAT[FORMAT_TIMESTAMP_BIT], RST_LANES[LANE_CODE_W-1:0], RST_FORMAT[FORMAT_LOW_W-1:0]
   });
   localparam logic [NUM_LANES-1:0] RESET_PD = ~NUM_LANES'(1);
 

@@ -112,6 +112,20 @@ package sby_pkg;
   localparam int unsigned HIST_STATUS_BUSY_BIT = 0;
   localparam int unsigned HIST_STATUS_SATURATED_BIT = 1;
 
+  // SELF-TRIGGERED MODE
+  localparam int unsigned TS_W = 16;  // event timestamp, clock cycles
+  localparam int unsigned ST_RING = 1024;  // delay ring, one bit per cycle
+  localparam int unsigned ST_PTR_W = 10;
+  localparam int unsigned ST_DELAY_W = 10;
+  localparam int unsigned ST_DELAY_MIN = 4;  // port register, ring, due flop, strobe
+  localparam int unsigned ST_DELAY_MAX = 1023;
+  localparam int unsigned ST_DEAD_W = 8;
+  localparam int unsigned ST_DEAD_MIN = 2;
+  localparam int unsigned ST_DEAD_MAX = 255;
+  localparam int unsigned SELF_TRIG_ENABLE_BIT = 0;
+  localparam int unsigned SELF_TRIG_GROUPS_LSB = 8;  // bits 15:8, one per column group
+  localparam int unsigned FORMAT_TIMESTAMP_BIT = 5;
+
   // REGISTER MAP
   localparam logic [7:0] REG_FORMAT = 8'h00;
   localparam logic [7:0] REG_LANES = 8'h01;
@@ -141,6 +155,10 @@ package sby_pkg;
   localparam logic [7:0] REG_HIST_STATUS = 8'h1C;
   localparam logic [7:0] REG_HIST_REGIONS = 8'h1D;
   localparam logic [7:0] REG_CHIP_ID_CODE = 8'h1F;
+  localparam logic [7:0] REG_SELF_TRIG = 8'h20;
+  localparam logic [7:0] REG_SELF_TRIG_DELAY = 8'h21;
+  localparam logic [7:0] REG_SELF_TRIG_DEAD = 8'h22;
+  localparam logic [7:0] REG_TIMESTAMP = 8'h23;
   localparam logic [15:0] CHIP_ID_CODE = 16'h5B01;
 
   localparam logic [15:0] RST_FORMAT = 16'h0002;  // plain, ToT on, no chip ID
@@ -156,6 +174,10 @@ package sby_pkg;
   localparam logic [15:0] RST_HIST_CTRL = 16'h0000;
   localparam logic [15:0] RST_HIST_FIRST = 16'h0000;
   localparam logic [15:0] RST_HIST_ADDR = 16'h0000;
+  localparam logic [15:0] RST_SELF_TRIG = 16'hFF00;  // off, every group unmasked
+  localparam logic [15:0] RST_SELF_TRIG_DELAY = 16'd128;
+  localparam logic [15:0] RST_SELF_TRIG_DEAD = 16'd16;
+  localparam logic [15:0] RST_TIMESTAMP = 16'h0000;
   localparam int unsigned MIN_COL_TIMEOUT = 4;
 
   // CLOCK BRANCHES
@@ -170,12 +192,15 @@ package sby_pkg;
   localparam int unsigned BR_TRIG_TABLE = 25;
   localparam int unsigned BR_REGS = 26;
   localparam int unsigned BR_HIST = 27;
-  localparam int unsigned NUM_BRANCHES = 28;
+  localparam int unsigned BR_SELF_TRIG = 28;
+  localparam int unsigned NUM_BRANCHES = 29;
 
   // TYPES
   typedef logic [ITAGL_W-1:0] itagl_t;
 
+  // Bits 7:0 of the format marker
   typedef struct packed {
+    logic ts_en;
     logic [LANE_CODE_W-1:0] lane_code;
     logic [CHIPID_W-1:0] chip_id;
     logic chipid_en;
@@ -199,6 +224,14 @@ package sby_pkg;
     logic [LINK_CODE_W-1:0] code;
     logic [LINK_WORD_W-1:0] word;
   } sby_link_cfg_t;
+
+  // Self-trigger settings, voted
+  typedef struct packed {
+    logic enable;
+    logic [NUM_GROUPS-1:0] groups;
+    logic [ST_DELAY_W-1:0] delay;
+    logic [ST_DEAD_W-1:0] dead;
+  } sby_st_cfg_t;
 
   // Sequencer to EoC buffer, at most one per cycle, never back-pressured.
   typedef struct packed {
@@ -230,6 +263,7 @@ package sby_pkg;
     logic ev_start;
     logic first_in_stream;
     logic [TAG_W-1:0] tag;
+    logic [TS_W-1:0] ts;
     logic has_region;
     logic [CCOL_W-1:0] ccol;
     logic first_in_ccol;

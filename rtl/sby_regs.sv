@@ -12,16 +12,21 @@ module sby_regs
     output sby_link_cfg_t                                     o_link,
     output logic                                              o_link_inject,
     input  logic                                              i_trig_accepted,
-    input  logic                                              i_trig_refused,
+    input  logic          [            1:0]                   i_trig_refused,
     input  logic          [ NUM_GROUPS-1:0]                   i_eoc_overflow,
     input  logic          [ NUM_GROUPS-1:0][             2:0] i_col_timeouts,
     input  logic          [ NUM_GROUPS-1:0][COL_ERRORS_W-1:0] i_col_errors,
     input  logic                                              i_hit_limit_trunc,
     input  logic                                              i_cmd_error,
     input  logic          [SEU_COUNT_W-1:0]                   i_trig_seu,
+    input  logic                                              i_ts_disagree,
     input  logic                                              i_status_any,
     input  logic          [IN_FLIGHT_W-1:0]                   i_in_flight,
     input  logic                                              i_cmd_locked,
+    input  logic          [       TS_W-1:0]                   i_timestamp,
+    // SELF-TRIGGERED MODE
+    output sby_st_cfg_t                                       o_st_cfg,
+    output logic                                              o_st_written,
     // TOT HISTOGRAM
     output logic                                              o_hist_enable,
     output logic          [   REGION_W-1:0]                   o_hist_first,
@@ -41,11 +46,11 @@ module sby_regs
     output logic                                              o_clk_req
 );
 
-  localparam int unsigned FORMAT_W = 3 + CHIPID_W;  // tree, ToT and chip-ID enables, chip ID
+  localparam int unsigned FORMAT_W = FORMAT_TIMESTAMP_BIT + 1;  // enables, chip ID, timestamp
   localparam int unsigned TIMEOUT_W = 8;
   localparam int unsigned PERIOD_W = 8;
+  localparam int unsigned ST_CTRL_W = NUM_GROUPS + 1;  // GROUPS above ENABLE
   localparam int unsigned CNT_W = REG_DATA_W;
-  localparam int unsigned INC_W = 7;  // up to 8 groups x 12 column errors per cycle
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
   // Configuration registers, one TMR register each
@@ -62,19 +67,10 @@ module sby_regs
   localparam int unsigned CFG_HIST_CTRL = 10;
   localparam int unsigned CFG_HIST_FIRST = 11;
   localparam int unsigned CFG_HIST_ADDR = 12;
-  localparam int unsigned NUM_CFG = 13;
-
-  // Counters, in address order from REG_TRIG_ACCEPTED
-  localparam int unsigned CNT_TRIG_ACCEPTED = 0;
-  localparam int unsigned CNT_TRIG_REFUSED = 1;
-  localparam int unsigned CNT_EOC_OVERFLOW = 2;
-  localparam int unsigned CNT_COL_TIMEOUTS = 3;
-  localparam int unsigned CNT_COL_ERRORS = 4;
-  localparam int unsigned CNT_HIT_LIMIT_TRUNC = 5;
-  localparam int unsigned CNT_CMD_ERRORS = 6;
-  localparam int unsigned CNT_SEU_CORRECTED = 7;
-  localparam int unsigned CNT_READBACK_DROPPED = 8;
-  localparam int unsigned NUM_CNT = 9;
+  localparam int unsigned CFG_SELF_TRIG = 13;
+  localparam int unsigned CFG_ST_DELAY = 14;
+  localparam int unsigned CFG_ST_DEAD = 15;
+  localparam int unsigned NUM_CFG = 16;
 
   logic [NUM_CFG-1:0] cfg_we;
   logic [NUM_CFG-1:0] cfg_disagree;
@@ -96,11 +92,13 @@ module sby_regs
   logic [HIST_SEL_W-1:0] hist_addr_wd, hist_addr_q;
   logic hist_clear_r;
   logic hist_clear_nxt;
+  logic [ST_CTRL_W-1:0] st_ctrl_wd, st_ctrl_q;
+  logic [ST_DELAY_W-1:0] st_delay_wd, st_delay_q;
+  logic [ST_DEAD_W-1:0] st_dead_wd, st_dead_q;
+  logic st_written_r;
+  logic st_written_nxt;
 
-  logic [NUM_CNT-1:0][CNT_W-1:0] cnt_r, cnt_nxt;
-  logic [NUM_CNT-1:0][INC_W-1:0] cnt_inc;
-  logic [NUM_CNT-1:0][CNT_W:0] cnt_sum;
-  logic [NUM_CNT-1:0] cnt_we;
+  logic [REG_DATA_W-1:0] count_rd_data;
   logic rb_drop;
 
   logic [CNT_W-1:0] hist_regions_r;
@@ -135,6 +133,9 @@ module sby_regs
     cfg_we[CFG_HIST_CTRL] = i_wr && (i_addr == REG_HIST_CTRL);
     cfg_we[CFG_HIST_FIRST] = i_wr && (i_addr == REG_HIST_FIRST);
     cfg_we[CFG_HIST_ADDR] = (i_wr && (i_addr == REG_HIST_ADDR)) || hist_rd;
+    cfg_we[CFG_SELF_TRIG] = i_wr && (i_addr == REG_SELF_TRIG);
+    cfg_we[CFG_ST_DELAY] = i_wr && (i_addr == REG_SELF_TRIG_DELAY);
+    cfg_we[CFG_ST_DEAD] = i_wr && (i_addr == REG_SELF_TRIG_DEAD);
 
     format_wd = i_wdata[FORMAT_W-1:0];
     lanes_wd = (i_wdata >= REG_DATA_W'(LANES_4)) ? LANES_4 : i_wdata[LANE_CODE_W-1:0];
@@ -143,6 +144,7 @@ module sby_regs
     link_code_wd = i_wdata[LINK_CODE_W-1:0];
     link_word_wd = i_wdata[LINK_WORD_W-1:0];
     hist_enable_wd = i_wdata[HIST_CTRL_ENABLE_BIT];
+    st_ctrl_wd = {i_wdata[SELF_TRIG_GROUPS_LSB+:NUM_GROUPS], i_wdata[SELF_TRIG_ENABLE_BIT]};
 
     if (i_wdata < REG_DATA_W'(1)) begin
       eps_wd = EPS_W'(1);
@@ -178,6 +180,22 @@ module sby_regs
       hist_first_wd = REGION_W'(HIST_FIRST_MAX);
     end else begin
       hist_first_wd = i_wdata[REGION_W-1:0];
+    end
+
+    if (i_wdata < REG_DATA_W'(ST_DELAY_MIN)) begin
+      st_delay_wd = ST_DELAY_W'(ST_DELAY_MIN);
+    end else if (i_wdata > REG_DATA_W'(ST_DELAY_MAX)) begin
+      st_delay_wd = ST_DELAY_W'(ST_DELAY_MAX);
+    end else begin
+      st_delay_wd = i_wdata[ST_DELAY_W-1:0];
+    end
+
+    if (i_wdata < REG_DATA_W'(ST_DEAD_MIN)) begin
+      st_dead_wd = ST_DEAD_W'(ST_DEAD_MIN);
+    end else if (i_wdata > REG_DATA_W'(ST_DEAD_MAX)) begin
+      st_dead_wd = ST_DEAD_W'(ST_DEAD_MAX);
+    end else begin
+      st_dead_wd = i_wdata[ST_DEAD_W-1:0];
     end
 
     // A HIST_DATA read steps the address through the same write, and a read
@@ -348,9 +366,46 @@ module sby_regs
       .o_disagree(cfg_disagree[CFG_HIST_ADDR])
   );
 
+  sby_tmr_reg #(
+      .WIDTH(ST_CTRL_W),
+      .RESET({RST_SELF_TRIG[SELF_TRIG_GROUPS_LSB+:NUM_GROUPS], RST_SELF_TRIG[SELF_TRIG_ENABLE_BIT]})
+  ) u_self_trig (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_SELF_TRIG]),
+      .i_wd      (st_ctrl_wd),
+      .o_q       (st_ctrl_q),
+      .o_disagree(cfg_disagree[CFG_SELF_TRIG])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(ST_DELAY_W),
+      .RESET(ST_DELAY_W'(RST_SELF_TRIG_DELAY))
+  ) u_self_trig_delay (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_ST_DELAY]),
+      .i_wd      (st_delay_wd),
+      .o_q       (st_delay_q),
+      .o_disagree(cfg_disagree[CFG_ST_DELAY])
+  );
+
+  sby_tmr_reg #(
+      .WIDTH(ST_DEAD_W),
+      .RESET(ST_DEAD_W'(RST_SELF_TRIG_DEAD))
+  ) u_self_trig_dead (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_ST_DEAD]),
+      .i_wd      (st_dead_wd),
+      .o_q       (st_dead_q),
+      .o_disagree(cfg_disagree[CFG_ST_DEAD])
+  );
+
   always_comb begin
     o_cfg                   = '0;
-    o_cfg.fmt               = sby_fmt_t'({lanes_q, format_q});
+    o_cfg.fmt               = sby_fmt_t'({lanes_q, format_q[FORMAT_TIMESTAMP_BIT-1:0]});
+    o_cfg.fmt.ts_en         = format_q[FORMAT_TIMESTAMP_BIT];
     o_cfg.events_per_stream = eps_q;
     o_cfg.hit_limit         = hit_limit_q;
     o_cfg.col_timeout       = timeout_q;
@@ -361,6 +416,14 @@ module sby_regs
 
   assign o_link.code = link_code_q;
   assign o_link.word = link_word_q;
+
+  always_comb begin
+    o_st_cfg        = '0;
+    o_st_cfg.enable = st_ctrl_q[0];
+    o_st_cfg.groups = st_ctrl_q[ST_CTRL_W-1:1];
+    o_st_cfg.delay  = st_delay_q;
+    o_st_cfg.dead   = st_dead_q;
+  end
 
   // INJECTION STROBE
   // INJECT is an action and is not stored. It counts only on a write that
@@ -390,56 +453,49 @@ module sby_regs
     end
   end
 
-  assign o_hist_enable = hist_enable_q;
-  assign o_hist_first  = hist_first_q;
-  assign o_hist_clear  = hist_clear_r;
+  assign o_hist_enable  = hist_enable_q;
+  assign o_hist_first   = hist_first_q;
+  assign o_hist_clear   = hist_clear_r;
 
-  // COUNTER INCREMENTS
-  // The status events arrive from the capture flops, one cycle after their
-  // units raised them.
-  always_comb begin
-    cnt_inc = '0;
-    cnt_inc[CNT_TRIG_ACCEPTED] = INC_W'(i_trig_accepted);
-    cnt_inc[CNT_TRIG_REFUSED] = INC_W'(i_trig_refused);
-    cnt_inc[CNT_HIT_LIMIT_TRUNC] = INC_W'(i_hit_limit_trunc);
-    cnt_inc[CNT_CMD_ERRORS] = INC_W'(i_cmd_error);
-    cnt_inc[CNT_SEU_CORRECTED] = INC_W'(i_trig_seu);
-    cnt_inc[CNT_READBACK_DROPPED] = INC_W'(rb_drop);
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      cnt_inc[CNT_EOC_OVERFLOW] += INC_W'(i_eoc_overflow[g]);
-      cnt_inc[CNT_COL_TIMEOUTS] += INC_W'(i_col_timeouts[g]);
-      cnt_inc[CNT_COL_ERRORS] += INC_W'(i_col_errors[g]);
-    end
-    for (int c = 0; c < NUM_CFG; c++) begin
-      cnt_inc[CNT_SEU_CORRECTED] += INC_W'(cfg_disagree[c]);
-    end
-  end
-
-  assign rb_drop = i_rd && i_rb_full;
-
-  // COUNTERS
-  // A write clears a counter and wins over an increment in the same cycle.
-  always_comb begin
-    for (int n = 0; n < NUM_CNT; n++) begin
-      cnt_sum[n] = {1'b0, cnt_r[n]} + (CNT_W + 1)'(cnt_inc[n]);
-      cnt_we[n]  = i_wr && (i_addr == REG_TRIG_ACCEPTED + REG_ADDR_W'(n));
-      if (cnt_we[n]) begin
-        cnt_nxt[n] = '0;
-      end else if (cnt_sum[n][CNT_W]) begin
-        cnt_nxt[n] = CNT_MAX;
-      end else begin
-        cnt_nxt[n] = cnt_sum[n][CNT_W-1:0];
-      end
-    end
-  end
+  // SELF-TRIGGER WRITE STROBE
+  // High in the first cycle of the written value. The self-trigger unit
+  // clears its pending candidates on it and the strobe wakes its branch.
+  assign st_written_nxt = cfg_we[CFG_SELF_TRIG] || cfg_we[CFG_ST_DELAY] || cfg_we[CFG_ST_DEAD];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cnt_r <= '0;
+      st_written_r <= 1'b0;
     end else begin
-      cnt_r <= cnt_nxt;
+      st_written_r <= st_written_nxt;
     end
   end
+
+  assign o_st_written = st_written_r;
+
+  // COUNTERS
+  // The timestamp counter's disagreement comes through the status capture,
+  // like the other events counted here.
+  sby_regs_counters #(
+      .NUM_TMR(NUM_CFG + 1)
+  ) u_counters (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wr             (i_wr),
+      .i_addr           (i_addr),
+      .i_trig_accepted  (i_trig_accepted),
+      .i_trig_refused   (i_trig_refused),
+      .i_eoc_overflow   (i_eoc_overflow),
+      .i_col_timeouts   (i_col_timeouts),
+      .i_col_errors     (i_col_errors),
+      .i_hit_limit_trunc(i_hit_limit_trunc),
+      .i_cmd_error      (i_cmd_error),
+      .i_trig_seu       (i_trig_seu),
+      .i_tmr_disagree   ({i_ts_disagree, cfg_disagree}),
+      .i_rb_drop        (rb_drop),
+      .o_rd_data        (count_rd_data)
+  );
+
+  assign rb_drop = i_rd && i_rb_full;
 
   // HISTOGRAM STATUS
   // The walk of a clear erases the regions counted so far, so it clears both
@@ -487,15 +543,15 @@ module sby_regs
       REG_HIST_CTRL:         rd_data = REG_DATA_W'(hist_enable_q);
       REG_HIST_FIRST:        rd_data = REG_DATA_W'(hist_first_q);
       REG_HIST_ADDR:         rd_data = REG_DATA_W'(hist_addr_q);
-      REG_TRIG_ACCEPTED:     rd_data = cnt_r[CNT_TRIG_ACCEPTED];
-      REG_TRIG_REFUSED:      rd_data = cnt_r[CNT_TRIG_REFUSED];
-      REG_EOC_OVERFLOW:      rd_data = cnt_r[CNT_EOC_OVERFLOW];
-      REG_COL_TIMEOUTS:      rd_data = cnt_r[CNT_COL_TIMEOUTS];
-      REG_COL_ERRORS:        rd_data = cnt_r[CNT_COL_ERRORS];
-      REG_HIT_LIMIT_TRUNC:   rd_data = cnt_r[CNT_HIT_LIMIT_TRUNC];
-      REG_CMD_ERRORS:        rd_data = cnt_r[CNT_CMD_ERRORS];
-      REG_SEU_CORRECTED:     rd_data = cnt_r[CNT_SEU_CORRECTED];
-      REG_READBACK_DROPPED:  rd_data = cnt_r[CNT_READBACK_DROPPED];
+      REG_TRIG_ACCEPTED:     rd_data = count_rd_data;
+      REG_TRIG_REFUSED:      rd_data = count_rd_data;
+      REG_EOC_OVERFLOW:      rd_data = count_rd_data;
+      REG_COL_TIMEOUTS:      rd_data = count_rd_data;
+      REG_COL_ERRORS:        rd_data = count_rd_data;
+      REG_HIT_LIMIT_TRUNC:   rd_data = count_rd_data;
+      REG_CMD_ERRORS:        rd_data = count_rd_data;
+      REG_SEU_CORRECTED:     rd_data = count_rd_data;
+      REG_READBACK_DROPPED:  rd_data = count_rd_data;
       REG_IN_FLIGHT:         rd_data = REG_DATA_W'(i_in_flight);
       REG_CHIP_STATUS:       rd_data = REG_DATA_W'(i_cmd_locked);
       REG_HIST_STATUS: begin
@@ -504,6 +560,13 @@ module sby_regs
       end
       REG_HIST_REGIONS:      rd_data = hist_regions_r;
       REG_CHIP_ID_CODE:      rd_data = CHIP_ID_CODE;
+      REG_SELF_TRIG: begin
+        rd_data[SELF_TRIG_ENABLE_BIT] = o_st_cfg.enable;
+        rd_data[SELF_TRIG_GROUPS_LSB+:NUM_GROUPS] = o_st_cfg.groups;
+      end
+      REG_SELF_TRIG_DELAY:   rd_data = REG_DATA_W'(st_delay_q);
+      REG_SELF_TRIG_DEAD:    rd_data = REG_DATA_W'(st_dead_q);
+      REG_TIMESTAMP:         rd_data = i_timestamp;
       default:               rd_data = '0;
     endcase
   end
@@ -550,7 +613,7 @@ module sby_regs
   // Every term is a flop here or in the unit that drives it, so no late
   // event logic of another unit reaches the clock gate.
   assign o_clk_req = i_wr || i_rd || rb_valid_r || hist_rd_r || link_inject_r || hist_clear_r ||
-      i_status_any || i_hist_count || i_hist_saturated || i_hist_walk_start ||
+      st_written_r || i_status_any || i_hist_count || i_hist_saturated || i_hist_walk_start ||
       (cfg_disagree != '0);
 
   // ASSERTIONS
@@ -580,13 +643,10 @@ module sby_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hist_rd |-> o_hist_clk_req);
   a_hist_clear_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hist_clear |=> !o_hist_clear);
-  a_col_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cnt_inc[CNT_COL_TIMEOUTS] <= INC_W'(NUM_GROUPS * CCOL_PER_GROUP) &&
-        cnt_inc[CNT_COL_ERRORS] <= INC_W'(2 * NUM_GROUPS * CCOL_PER_GROUP));
   a_clear_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hist_clear |-> $past(cfg_we[CFG_HIST_CTRL] && i_wdata[HIST_CTRL_CLEAR_BIT]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hist_clear |-> $past(
+      cfg_we[CFG_HIST_CTRL] && i_wdata[HIST_CTRL_CLEAR_BIT]
+  ));
   a_inject_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link_inject |=> !o_link_inject);
   a_inject_not_off :
@@ -595,11 +655,21 @@ module sby_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lanes_q != 2'd3 && eps_q >= EPS_W'(1) && eps_q <= EPS_W'(MAX_EPS) &&
         timeout_q >= TIMEOUT_W'(MIN_COL_TIMEOUT) && watermark_q <= EOC_FREE_W'(EOC_SLOTS) &&
-        period_q != '0 && hist_first_q <= REGION_W'(HIST_FIRST_MAX));
+        period_q != '0 && hist_first_q <= REGION_W'(HIST_FIRST_MAX) &&
+        st_delay_q >= ST_DELAY_W'(ST_DELAY_MIN) && st_dead_q >= ST_DEAD_W'(ST_DEAD_MIN));
+  a_st_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_written == $past(
+      i_wr && (i_addr inside {REG_SELF_TRIG, REG_SELF_TRIG_DELAY, REG_SELF_TRIG_DEAD})
+  ));
+  a_st_written_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_st_written |=> !o_st_written);
   a_gated_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_clk_req |-> cnt_nxt == cnt_r && cfg_we == '0 && cfg_disagree == '0 &&
-        link_inject_nxt == link_inject_r && hist_clear_nxt == hist_clear_r &&
+    !o_clk_req |-> !i_wr && !rb_drop && cfg_we == '0 && cfg_disagree == '0 &&
+        !i_trig_accepted && i_trig_refused == '0 && i_eoc_overflow == '0 &&
+        i_col_timeouts == '0 && i_col_errors == '0 && !i_hit_limit_trunc && !i_cmd_error &&
+        i_trig_seu == '0 && !i_ts_disagree && link_inject_nxt == link_inject_r &&
+        hist_clear_nxt == hist_clear_r && st_written_nxt == st_written_r &&
         hist_regions_nxt == hist_regions_r && hist_saturated_nxt == hist_saturated_r &&
         rb_valid_nxt == rb_valid_r && hist_rd == hist_rd_r);
 `endif

@@ -4,8 +4,11 @@ rtl/sby_tmr_copy.sv
 rtl/sby_tmr_reg.sv
 rtl/sby_sram_1p.sv
 rtl/sby_cmd_decoder.sv
+rtl/sby_self_trigger.sv
+rtl/sby_timestamp.sv
 rtl/sby_trigger_mgr.sv
 rtl/sby_status_capture.sv
+rtl/sby_regs_counters.sv
 rtl/sby_regs.sv
 rtl/sby_col_seq.sv
 rtl/sby_entry_ring.sv

@@ -5,32 +5,35 @@ module sby_status_capture
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
     input  logic                                     i_trig_accepted,
-    input  logic                                     i_trig_refused,
+    input  logic [            1:0]                   i_trig_refused,
     input  logic [ NUM_GROUPS-1:0]                   i_eoc_overflow,
     input  logic [ NUM_GROUPS-1:0][             2:0] i_col_timeouts,
     input  logic [ NUM_GROUPS-1:0][COL_ERRORS_W-1:0] i_col_errors,
     input  logic                                     i_hit_limit_trunc,
     input  logic                                     i_cmd_error,
     input  logic [SEU_COUNT_W-1:0]                   i_trig_seu,
+    input  logic                                     i_ts_disagree,
     output logic                                     o_trig_accepted,
-    output logic                                     o_trig_refused,
+    output logic [            1:0]                   o_trig_refused,
     output logic [ NUM_GROUPS-1:0]                   o_eoc_overflow,
     output logic [ NUM_GROUPS-1:0][             2:0] o_col_timeouts,
     output logic [ NUM_GROUPS-1:0][COL_ERRORS_W-1:0] o_col_errors,
     output logic                                     o_hit_limit_trunc,
     output logic                                     o_cmd_error,
     output logic [SEU_COUNT_W-1:0]                   o_trig_seu,
+    output logic                                     o_ts_disagree,
     output logic                                     o_any
 );
 
   logic trig_accepted_r;
-  logic trig_refused_r;
+  logic [1:0] trig_refused_r;
   logic [NUM_GROUPS-1:0] eoc_overflow_r;
   logic [NUM_GROUPS-1:0][2:0] col_timeouts_r;
   logic [NUM_GROUPS-1:0][COL_ERRORS_W-1:0] col_errors_r;
   logic hit_limit_trunc_r;
   logic cmd_error_r;
   logic [SEU_COUNT_W-1:0] trig_seu_r;
+  logic ts_disagree_r;  // timestamp counter repaired
   logic any_r;  // one of the captured events is nonzero
   logic any_nxt;
 
@@ -38,13 +41,14 @@ module sby_status_capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trig_accepted_r   <= 1'b0;
-      trig_refused_r    <= 1'b0;
+      trig_refused_r    <= '0;
       eoc_overflow_r    <= '0;
       col_timeouts_r    <= '0;
       col_errors_r      <= '0;
       hit_limit_trunc_r <= 1'b0;
       cmd_error_r       <= 1'b0;
       trig_seu_r        <= '0;
+      ts_disagree_r     <= 1'b0;
     end else begin
       trig_accepted_r   <= i_trig_accepted;
       trig_refused_r    <= i_trig_refused;
@@ -54,15 +58,16 @@ module sby_status_capture
       hit_limit_trunc_r <= i_hit_limit_trunc;
       cmd_error_r       <= i_cmd_error;
       trig_seu_r        <= i_trig_seu;
+      ts_disagree_r     <= i_ts_disagree;
     end
   end
 
   // ANY EVENT
   // The registers request their clock from this flop alone rather than from an
   // OR of every captured bit, which keeps their request short.
-  assign any_nxt = i_trig_accepted || i_trig_refused || (i_eoc_overflow != '0) ||
+  assign any_nxt = i_trig_accepted || (i_trig_refused != '0) || (i_eoc_overflow != '0) ||
       (i_col_timeouts != '0) || (i_col_errors != '0) || i_hit_limit_trunc || i_cmd_error ||
-      (i_trig_seu != '0);
+      (i_trig_seu != '0) || i_ts_disagree;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,15 +85,18 @@ module sby_status_capture
   assign o_hit_limit_trunc = hit_limit_trunc_r;
   assign o_cmd_error       = cmd_error_r;
   assign o_trig_seu        = trig_seu_r;
+  assign o_ts_disagree     = ts_disagree_r;
   assign o_any             = any_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_any :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_any == (o_trig_accepted || o_trig_refused || (o_eoc_overflow != '0) ||
+    o_any == (o_trig_accepted || (o_trig_refused != '0) || (o_eoc_overflow != '0) ||
         (o_col_timeouts != '0) || (o_col_errors != '0) || o_hit_limit_trunc || o_cmd_error ||
-        (o_trig_seu != '0)));
+        (o_trig_seu != '0) || o_ts_disagree));
+  a_refused_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig_refused <= 2'd2);
 `endif
 
 endmodule

@@ -13,9 +13,10 @@ module sby_stream_assembler
     output logic       o_clk_req
 );
 
+  localparam int unsigned START_W = ITAG_FIELD_W + TS_W;  // internal tag and timestamp
   localparam int unsigned HEAD_W = CCOL_W + 2 + QROW_W;
-  localparam int unsigned PREFIX_W = ITAG_FIELD_W + HEAD_W;
-  localparam int unsigned SLOT_REC_W = ITAG_FIELD_W + REGION_REC_MAX_W + CCOL_W;
+  localparam int unsigned PREFIX_W = START_W + HEAD_W;
+  localparam int unsigned SLOT_REC_W = START_W + REGION_REC_MAX_W + CCOL_W;
   localparam int unsigned SLOT_LEN_W = $clog2(SLOT_REC_W + 1);
   localparam int unsigned PAIRS = BEAT_SLOTS / 2;
   localparam int unsigned PAIR_W = 2 * SLOT_REC_W;
@@ -28,6 +29,8 @@ module sby_stream_assembler
 
   localparam logic [SLOT_LEN_W-1:0] TAG_LEN = SLOT_LEN_W'(TAG_W);
   localparam logic [SLOT_LEN_W-1:0] ITAG_LEN = SLOT_LEN_W'(ITAG_FIELD_W);
+  localparam logic [SLOT_LEN_W-1:0] TAG_TS_LEN = SLOT_LEN_W'(TAG_W + TS_W);
+  localparam logic [SLOT_LEN_W-1:0] ITAG_TS_LEN = SLOT_LEN_W'(ITAG_FIELD_W + TS_W);
   localparam logic [SLOT_LEN_W-1:0] MARKER_LEN = SLOT_LEN_W'(CCOL_W);
   localparam logic [FILL_W-1:0] POP_PLAIN = FILL_W'(PAYLOAD_W);
   localparam logic [FILL_W-1:0] POP_CHIPID = FILL_W'(PAYLOAD_CHIPID_W);
@@ -116,8 +119,8 @@ module sby_stream_assembler
     for (int unsigned k = 0; k < BEAT_SLOTS; k++) begin
       logic live;
       logic region;
-      logic [ITAG_FIELD_W-1:0] tag_field;
-      logic [SLOT_LEN_W-1:0] tag_len;
+      logic [START_W-1:0] start;
+      logic [SLOT_LEN_W-1:0] start_len;
       logic [HEAD_W-1:0] head;
       logic [SLOT_LEN_W-1:0] head_len;
       logic [PREFIX_W-1:0] prefix;
@@ -136,17 +139,32 @@ module sby_stream_assembler
       region = live && i_beat.slot[k].has_region;
       beat_end = beat_end || (live && i_beat.slot[k].stream_end);
 
-      // tag
-      tag_field = '0;
-      tag_len = '0;
+      // tag and timestamp
+      // They form one field of constant length, which keeps the timestamp
+      // out of the adder chain.
+      start = '0;
+      start_len = '0;
       if (live && i_beat.slot[k].ev_start) begin
-        if (i_beat.slot[k].first_in_stream) begin
-          tag_field = ITAG_FIELD_W'(i_beat.slot[k].tag);
-          tag_len   = TAG_LEN;
-        end else begin
-          tag_field = {ITAG_FIELD_PREFIX, i_beat.slot[k].tag};
-          tag_len   = ITAG_LEN;
-        end
+        case ({
+          i_beat.fmt.ts_en, i_beat.slot[k].first_in_stream
+        })
+          2'b01: begin
+            start = START_W'(i_beat.slot[k].tag);
+            start_len = TAG_LEN;
+          end
+          2'b00: begin
+            start = START_W'({ITAG_FIELD_PREFIX, i_beat.slot[k].tag});
+            start_len = ITAG_LEN;
+          end
+          2'b11: begin
+            start = START_W'({i_beat.slot[k].tag, i_beat.slot[k].ts});
+            start_len = TAG_TS_LEN;
+          end
+          default: begin
+            start = {ITAG_FIELD_PREFIX, i_beat.slot[k].tag, i_beat.slot[k].ts};
+            start_len = ITAG_TS_LEN;
+          end
+        endcase
       end
 
       // ccol, islast, isneighbor, qrow
@@ -180,13 +198,13 @@ module sby_stream_assembler
         endcase
       end
 
-      prefix = (PREFIX_W'(tag_field) << head_len) | PREFIX_W'(head);
-      prefix_len = tag_len + head_len;
+      prefix = (PREFIX_W'(start) << head_len) | PREFIX_W'(head);
+      prefix_len = start_len + head_len;
 
       // hit map and ToT, cleared above their lengths
       hmap_len = region ? SLOT_LEN_W'(i_beat.slot[k].hmap_len) : '0;
       hmap = i_beat.slot[k].hmap_code & ~({HMAP_CODE_W{1'b1}} << hmap_len);
-      tot_len = region ? i_beat.slot[k].tot_len : '0;
+      tot_len = region ? SLOT_LEN_W'(i_beat.slot[k].tot_len) : '0;
       tot = i_beat.slot[k].tot_field & ~({TOTS_W{1'b1}} << tot_len);
 
       // truncation marker
@@ -372,11 +390,16 @@ module sby_stream_assembler
 `ifndef SYNTHESIS
   logic [BEAT_SLOTS-1:0] in_slot_valid;
   logic [BEAT_SLOTS-1:0] in_slot_end;
+  logic [BEAT_SLOTS-1:0] in_slot_region;
+  logic [BEAT_SLOTS-1:0] in_slot_fits;  // region fields within the record width
 
   always_comb begin
     for (int unsigned k = 0; k < BEAT_SLOTS; k++) begin
       in_slot_valid[k] = i_beat.slot[k].valid;
-      in_slot_end[k]   = i_beat.slot[k].valid && i_beat.slot[k].stream_end;
+      in_slot_end[k] = i_beat.slot[k].valid && i_beat.slot[k].stream_end;
+      in_slot_region[k] = i_beat.slot[k].valid && i_beat.slot[k].has_region;
+      in_slot_fits[k] = (i_beat.slot[k].hmap_len <= HMAP_LEN_W'(HMAP_CODE_W)) &&
+          (i_beat.slot[k].tot_len <= TOT_LEN_W'(TOTS_W));
     end
   end
 
@@ -396,6 +419,9 @@ module sby_stream_assembler
   a_in_one_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> (in_slot_end & (in_slot_valid >> 1)) == '0);
+  a_in_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (in_slot_region & ~in_slot_fits) == '0);
   a_chunk_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> o_chunk.len != '0 &&

@@ -7,6 +7,8 @@ module sby_top
   input  logic                                    i_test_mode,
   // COMMAND PORT
   input  logic [7:0]                              i_cmd,
+  // HIT-OR
+  input  logic   [  NUM_CCOL-1:0]                 i_hit_or,
   // MATRIX CONTROL
   output logic                                    o_mat_trig,
   output itagl_t                                  o_mat_trig_itag,
@@ -57,19 +59,30 @@ module sby_top
   logic [2:0] retire_cnt;
   logic [BEAT_SLOTS-1:0][ITAG_W-1:0] tag_rd_itag;
   logic [BEAT_SLOTS-1:0][TAG_W-1:0] tag_rd_tag;
+  logic [BEAT_SLOTS-1:0][TS_W-1:0] tag_rd_ts;
   logic trig_accepted;
-  logic trig_refused;
+  logic [1:0] trig_refused;
   logic [SEU_COUNT_W-1:0] trig_seu;
+
+  // SELF-TRIGGERED MODE
+  sby_st_cfg_t st_cfg;
+  logic st_written;
+  logic st_valid;
+  logic [TAG_W-1:0] st_tag;
+  logic [TS_W-1:0] ts_count;
+  logic [TS_W-1:0] event_ts;
+  logic ts_disagree;
 
   // CAPTURED STATUS EVENTS
   logic status_trig_accepted;
-  logic status_trig_refused;
+  logic [1:0] status_trig_refused;
   logic [NUM_GROUPS-1:0] status_eoc_overflow;
   logic [NUM_GROUPS-1:0][2:0] status_col_timeouts;
   logic [NUM_GROUPS-1:0][COL_ERRORS_W-1:0] status_col_errors;
   logic status_hit_limit_trunc;
   logic status_cmd_error;
   logic [SEU_COUNT_W-1:0] status_trig_seu;
+  logic status_ts_disagree;
   logic status_any;
 
   // CONFIGURATION AND READ-BACK
@@ -169,15 +182,46 @@ module sby_top
     .o_cmd_error  (cmd_error)
   );
 
+  // SELF-TRIGGER
+  sby_self_trigger u_self_trigger (
+    .i_clk         (gclk[BR_SELF_TRIG]),
+    .i_rst_n       (i_rst_n),
+    .i_hit_or      (i_hit_or),
+    .i_cfg         (st_cfg),
+    .i_cfg_written (st_written),
+    .o_trig_valid  (st_valid),
+    .o_trig_tag    (st_tag),
+    .o_clk_req     (clk_req[BR_SELF_TRIG])
+  );
+
+  // TIMESTAMP COUNTER
+  // On the free-running clock, so the count never stops while a branch is off.
+  sby_timestamp u_timestamp (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_wr       (reg_wr),
+    .i_addr     (reg_addr),
+    .i_wdata    (reg_wdata),
+    .i_delay    (st_cfg.delay),
+    .o_count    (ts_count),
+    .o_event_ts (event_ts),
+    .o_disagree (ts_disagree)
+  );
+
   // TRIGGER MANAGER
   sby_trigger_mgr u_trigger_mgr (
     .i_clk           (gclk[BR_TRIG_TABLE]),
     .i_rst_n         (i_rst_n),
     .i_trig_valid    (trig_valid),
     .i_trig_tag      (trig_tag),
+    .i_st_valid      (st_valid),
+    .i_st_tag        (st_tag),
+    .i_st_enable     (st_cfg.enable),
+    .i_ts            (event_ts),
     .i_retire_cnt    (retire_cnt),
     .i_tag_rd_itag   (tag_rd_itag),
     .o_tag_rd_tag    (tag_rd_tag),
+    .o_tag_rd_ts     (tag_rd_ts),
     .o_alloc_ptr     (alloc_ptr),
     .o_retire_ptr    (retire_ptr),
     .o_in_flight     (in_flight),
@@ -203,6 +247,7 @@ module sby_top
     .i_hit_limit_trunc (hit_limit_trunc),
     .i_cmd_error       (cmd_error),
     .i_trig_seu        (trig_seu),
+    .i_ts_disagree     (ts_disagree),
     .o_trig_accepted   (status_trig_accepted),
     .o_trig_refused    (status_trig_refused),
     .o_eoc_overflow    (status_eoc_overflow),
@@ -211,6 +256,7 @@ module sby_top
     .o_hit_limit_trunc (status_hit_limit_trunc),
     .o_cmd_error       (status_cmd_error),
     .o_trig_seu        (status_trig_seu),
+    .o_ts_disagree     (status_ts_disagree),
     .o_any             (status_any)
   );
 
@@ -233,9 +279,13 @@ module sby_top
     .i_hit_limit_trunc (status_hit_limit_trunc),
     .i_cmd_error       (status_cmd_error),
     .i_trig_seu        (status_trig_seu),
+    .i_ts_disagree     (status_ts_disagree),
     .i_status_any      (status_any),
     .i_in_flight       (in_flight),
     .i_cmd_locked      (cmd_locked),
+    .i_timestamp       (ts_count),
+    .o_st_cfg          (st_cfg),
+    .o_st_written      (st_written),
     .o_hist_enable     (hist_enable),
     .o_hist_first      (hist_first),
     .o_hist_clear      (hist_clear),
@@ -323,6 +373,7 @@ module sby_top
     .i_eoc_empty       (eoc_empty),
     .o_tag_rd_itag     (tag_rd_itag),
     .i_tag_rd_tag      (tag_rd_tag),
+    .i_tag_rd_ts       (tag_rd_ts),
     .o_retire_cnt      (retire_cnt),
     .o_hit_limit_trunc (hit_limit_trunc),
     .o_valid           (build_valid),

@@ -30,6 +30,10 @@
 #define SBY_REG_HIST_STATUS       0x1Cu
 #define SBY_REG_HIST_REGIONS      0x1Du
 #define SBY_REG_CHIP_ID_CODE      0x1Fu
+#define SBY_REG_SELF_TRIG         0x20u
+#define SBY_REG_SELF_TRIG_DELAY   0x21u
+#define SBY_REG_SELF_TRIG_DEAD    0x22u
+#define SBY_REG_TIMESTAMP         0x23u
 
 /* FORMAT fields */
 #define SBY_FORMAT_TREE_SHIFT      0u
@@ -40,6 +44,8 @@
 #define SBY_FORMAT_CHIPID_EN_MASK  0x0004u
 #define SBY_FORMAT_CHIP_ID_SHIFT   3u
 #define SBY_FORMAT_CHIP_ID_MASK    0x0018u
+#define SBY_FORMAT_TIMESTAMP_SHIFT 5u
+#define SBY_FORMAT_TIMESTAMP_MASK  0x0020u
 
 /* LANES field and lane codes */
 #define SBY_LANES_CODE_SHIFT 0u
@@ -111,6 +117,26 @@
 #define SBY_HIST_BINS                   16u
 #define SBY_HIST_REGION(ccol, qrow)     (((ccol) - 1u) * 192u + (qrow))
 
+/* Self-triggered mode fields, ranges and timestamps */
+#define SBY_SELF_TRIG_ENABLE_SHIFT  0u
+#define SBY_SELF_TRIG_ENABLE_MASK   0x0001u
+#define SBY_SELF_TRIG_GROUPS_SHIFT  8u
+#define SBY_SELF_TRIG_GROUPS_MASK   0xFF00u
+#define SBY_SELF_TRIG_GROUP(g)      (0x0100u << (g))
+#define SBY_SELF_TRIG_DELAY_SHIFT   0u
+#define SBY_SELF_TRIG_DELAY_MASK    0x03FFu
+#define SBY_SELF_TRIG_DELAY_MIN     4u
+#define SBY_SELF_TRIG_DELAY_MAX     1023u
+#define SBY_SELF_TRIG_DEAD_SHIFT    0u
+#define SBY_SELF_TRIG_DEAD_MASK     0x00FFu
+#define SBY_SELF_TRIG_DEAD_MIN      2u
+#define SBY_SELF_TRIG_DEAD_MAX      255u
+#define SBY_TIMESTAMP_SHIFT         0u
+#define SBY_TIMESTAMP_MASK          0xFFFFu
+#define SBY_TIMESTAMP_BITS          16u
+#define SBY_TIMESTAMP_WRAP          65536u
+#define SBY_PULSE_TO_LANE_BOUND     32768u
+
 /* Status fields */
 #define SBY_IN_FLIGHT_SHIFT          0u
 #define SBY_IN_FLIGHT_MASK           0x007Fu
@@ -132,6 +158,10 @@
 #define SBY_RST_HIST_CTRL         0x0000u
 #define SBY_RST_HIST_FIRST        0x0000u
 #define SBY_RST_HIST_ADDR         0x0000u
+#define SBY_RST_SELF_TRIG         0xFF00u
+#define SBY_RST_SELF_TRIG_DELAY   128u
+#define SBY_RST_SELF_TRIG_DEAD    16u
+#define SBY_RST_TIMESTAMP         0x0000u
 #define SBY_CHIP_ID_CODE          0x5B01u
 
 /* Control block types, bits 63:56 of a block with the control sideband set */
@@ -145,7 +175,7 @@
 #define SBY_READBACK_HIST_SHIFT 0u
 #define SBY_READBACK_HIST_MASK  0x0FFFu
 
-/* Format marker payload, bits 6:0 of the block */
+/* Format marker payload, bits 7:0 of the block */
 #define SBY_MARKER_TREE_MASK      0x01u
 #define SBY_MARKER_TOT_EN_MASK    0x02u
 #define SBY_MARKER_CHIPID_EN_MASK 0x04u
@@ -153,6 +183,7 @@
 #define SBY_MARKER_CHIP_ID_MASK   0x18u
 #define SBY_MARKER_LANES_SHIFT    5u
 #define SBY_MARKER_LANES_MASK     0x60u
+#define SBY_MARKER_TIMESTAMP_MASK 0x80u
 
 /* Test-start block payload */
 #define SBY_TEST_START_CODE_SHIFT 16u

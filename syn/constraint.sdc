@@ -51,6 +51,10 @@ set_output_delay -clock i_clk -min [expr {-$output_min_hold}] [all_outputs]
 # hold delay of the view's 0.6 ns hold on bits that now leave a flop, while
 # the pop input gets the latency as credit. When the view mux still fed the
 # view, the view had 3.6 ns and the pop input 1.4 ns, and neither kept margin.
+#
+# The event timestamp leaves sby_timestamp through the counter's voter and an
+# adder, while the trigger manager only spreads it to the write data of its 64
+# table entries. The adder gets 7.0 ns and that fanout 4.5 ns.
 set glue_allowance 0.5
 set port_budgets {
   sby_cmd_decoder {
@@ -62,6 +66,7 @@ set port_budgets {
     i_ent 9.1
     i_eoc_empty 9.1
     i_tag_rd_tag 5.0
+    i_tag_rd_ts 5.0
     i_ready 9.0
     o_pop 9.4
     o_retire_cnt 5.5
@@ -72,7 +77,9 @@ set port_budgets {
   }
   sby_trigger_mgr {
     i_retire_cnt 6.0
+    i_ts 4.5
     o_tag_rd_tag 6.5
+    o_tag_rd_ts 6.5
     o_alloc_ptr 2.0
     o_retire_ptr 2.0
     o_in_flight 3.5
@@ -82,6 +89,7 @@ set port_budgets {
   sby_status_capture {
     i_trig_accepted 4.5
     i_hit_limit_trunc 4.5
+    i_ts_disagree 8.5
   }
   sby_regs {
     i_addr 8.5
@@ -94,12 +102,22 @@ set port_budgets {
     o_hist_enable 2.0
     o_hist_first 2.0
     o_hist_rd_sel 2.0
+    o_st_cfg 2.0
     o_hist_rd 6.5
     o_hist_clk_req 10.0
     o_clk_req 5.0
   }
   sby_col_seq {
     o_clk_req 10.5
+  }
+  sby_self_trigger {
+    o_clk_req 10.5
+  }
+  sby_timestamp {
+    i_addr 8.5
+    o_count 2.0
+    o_event_ts 7.0
+    o_disagree 3.0
   }
   sby_eoc_buffer {
     i_pop 2.1

@@ -79,3 +79,110 @@ task automatic upset_alloc_copy(logic [6:0] wrong);
   release tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.\o_q[5]$_SDFFE_PN0P_/IQ ;
   release tb_top.u_dut.u_trigger_mgr.u_alloc_ptr.u_copy2.\o_q[6]$_SDFFE_PN0P_/IQ ;
 endtask
+
+// UPSETS OF THE TIMESTAMP COUNTER AND TABLE
+// The counter's copies load in every cycle, so their flops are taken to
+// have no enable (SDFF_PN0). The table's copies are named by
+// SBY_TS_ENTRY_COPY0 and SBY_TS_ENTRY_COPY2 (ITAG 5), which the netlist
+// build must define, as functions of the copy's value and a task that
+// forces it. Without them the test fails.
+function automatic logic [15:0] count_copy0();
+  return {
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[15] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[14] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[13] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[12] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[11] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[10] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[9] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[8] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[7] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[6] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[5] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[4] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[3] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[2] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[1] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[0] 
+  };
+endfunction
+function automatic logic [15:0] count_copy1();
+  return {
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[15] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[14] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[13] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[12] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[11] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[10] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[9] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[8] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[7] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[6] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[5] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[4] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[3] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[2] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[1] ,
+      tb_top.u_dut.u_timestamp.u_count.u_copy1.\value_r[0] 
+  };
+endfunction
+task automatic upset_count_copy(logic [15:0] flip);
+  logic [15:0] wrong;
+  @(posedge i_clk);
+  #1;
+  wrong = count_copy1() ^ flip;
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[0]$_SDFF_PN0_/IQ = wrong[0];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[1]$_SDFF_PN0_/IQ = wrong[1];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[2]$_SDFF_PN0_/IQ = wrong[2];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[3]$_SDFF_PN0_/IQ = wrong[3];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[4]$_SDFF_PN0_/IQ = wrong[4];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[5]$_SDFF_PN0_/IQ = wrong[5];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[6]$_SDFF_PN0_/IQ = wrong[6];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[7]$_SDFF_PN0_/IQ = wrong[7];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[8]$_SDFF_PN0_/IQ = wrong[8];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[9]$_SDFF_PN0_/IQ = wrong[9];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[10]$_SDFF_PN0_/IQ = wrong[10];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[11]$_SDFF_PN0_/IQ = wrong[11];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[12]$_SDFF_PN0_/IQ = wrong[12];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[13]$_SDFF_PN0_/IQ = wrong[13];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[14]$_SDFF_PN0_/IQ = wrong[14];
+  force tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[15]$_SDFF_PN0_/IQ = wrong[15];
+  #1;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[0]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[1]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[2]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[3]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[4]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[5]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[6]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[7]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[8]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[9]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[10]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[11]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[12]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[13]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[14]$_SDFF_PN0_/IQ ;
+  release tb_top.u_dut.u_timestamp.u_count.u_copy1.\o_q[15]$_SDFF_PN0_/IQ ;
+endtask
+function automatic bit count_copies_agree();
+  return count_copy1() === count_copy0();
+endfunction
+
+`ifdef SBY_TS_ENTRY_COPY2
+task automatic upset_entry_copy(logic [15:0] flip);
+  `SBY_TS_ENTRY_FORCE(flip)
+endtask
+
+function automatic bit entry_copies_agree();
+  return `SBY_TS_ENTRY_COPY2 === `SBY_TS_ENTRY_COPY0;
+endfunction
+`else
+task automatic upset_entry_copy(logic [15:0] flip);
+  tb_fail("the timestamp table's copies are not named (SBY_TS_ENTRY_COPY0, SBY_TS_ENTRY_COPY2)");
+endtask
+
+function automatic bit entry_copies_agree();
+  return 1'b0;
+endfunction
+`endif

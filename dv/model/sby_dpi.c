@@ -24,6 +24,16 @@ void sby_enc_region(int ccol, int qrow, int hitmap, const svBitVecVal *tot) {
   sby_model_enc_region(ccol, qrow, hitmap, vec64_get(tot));
 }
 
+void sby_enc_stream_begin_ts(int tree, int tot_en, int chipid_en, int chip_id,
+                             int hit_limit, int ts_en) {
+  sby_model_enc_stream_begin_ts(tree, tot_en, chipid_en, chip_id, hit_limit,
+                                ts_en);
+}
+
+void sby_enc_event_begin_ts(int tag, int ts) {
+  sby_model_enc_event_begin_ts(tag, ts);
+}
+
 int sby_enc_event_end(int truncated) {
   return sby_model_enc_event_end(truncated);
 }
@@ -58,6 +68,14 @@ void sby_dec_format(int tree, int tot_en, int chipid_en) {
   sby_model_dec_format(tree, tot_en, chipid_en);
 }
 
+void sby_dec_format_ts(int tree, int tot_en, int chipid_en, int ts_en) {
+  sby_model_dec_format_ts(tree, tot_en, chipid_en, ts_en);
+}
+
+int sby_dec_marker(const svBitVecVal *block) {
+  return sby_model_dec_marker(vec64_get(block));
+}
+
 int sby_dec_block(const svBitVecVal *block) {
   return sby_model_dec_block(vec64_get(block));
 }
@@ -79,7 +97,11 @@ void sby_dec_get_region(int ev, int r, int *ccol, int *qrow, int *hitmap,
   vec64_put(tot, value);
 }
 
+int sby_dec_get_event_ts(int ev) { return sby_model_dec_get_event_ts(ev); }
+
 int sby_dec_num_streams(void) { return sby_model_dec_num_streams(); }
+
+int sby_dec_stream_ts_en(int s) { return sby_model_dec_stream_ts_en(s); }
 
 void sby_dec_get_stream(int s, int *num_events, int *num_blocks,
                         int *payload_bits) {
@@ -147,3 +169,34 @@ int sby_hist_regions(void) { return sby_model_hist_regions(); }
 void sby_hist_write_regions(void) { sby_model_hist_write_regions(); }
 
 int sby_hist_saturated(void) { return sby_model_hist_saturated(); }
+
+/* SELF-TRIGGERED MODE */
+void sby_st_init(void) { sby_model_st_init(); }
+
+int sby_st_step(long long cycle, int rst_n, long long hit_or, int enable,
+                int groups, int delay, int dead, int st_written, int ts_load,
+                int ts_value) {
+  return sby_model_st_step(cycle, rst_n, (uint64_t)hit_or, enable, groups,
+                           delay, dead, st_written, ts_load, ts_value);
+}
+
+int sby_st_num_candidates(void) { return sby_model_st_num_candidates(); }
+
+int sby_st_get_candidate(int index, long long *pulse, long long *strobe,
+                         int *tag, int *ts) {
+  return sby_model_st_get_candidate(index, pulse, strobe, tag, ts);
+}
+
+int sby_st_find(int tag, int ts, int from) {
+  return sby_model_st_find(tag, ts, from);
+}
+
+int sby_st_timestamp(long long cycle) { return sby_model_st_timestamp(cycle); }
+
+int sby_st_event_ts(long long cycle, int delay) {
+  return sby_model_st_event_ts(cycle, delay);
+}
+
+int sby_st_stored(int addr, int data) { return sby_model_st_stored(addr, data); }
+
+int sby_st_errors(void) { return sby_model_st_errors(); }

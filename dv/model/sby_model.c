@@ -11,10 +11,16 @@
 #define TAG_W 8
 #define ITAG_FIELD 0x700u /* 3'b111 above the 8-bit tag */
 #define ITAG_FIELD_W 11
+#define TS_W 16
 #define QROW_W 8
 #define PLAIN_W 16
 #define TOT_W 4
 #define BLOCK_NS (1ull << 63)
+#define MARKER_TYPE 0x03ull /* bits 63:56 of a format marker */
+#define FMT_TREE 0x01
+#define FMT_TOT_EN 0x02
+#define FMT_CHIPID_EN 0x04
+#define FMT_TS_EN 0x80
 #define PAYLOAD_W 63
 #define PAYLOAD_CHIPID_W 61
 
@@ -115,9 +121,11 @@ static struct {
   int chipid_en;
   int chip_id;
   int hit_limit;
+  int ts_en;
   int num_events;
   int in_event;
   int tag;
+  int ts;
   int num_regions;
   region_t region[SBY_MAX_REGIONS];
   bitbuf_t bits;
@@ -131,22 +139,31 @@ static struct {
 
 void sby_model_enc_stream_begin(int tree, int tot_en, int chipid_en,
                                 int chip_id, int hit_limit) {
+  sby_model_enc_stream_begin_ts(tree, tot_en, chipid_en, chip_id, hit_limit, 0);
+}
+
+void sby_model_enc_stream_begin_ts(int tree, int tot_en, int chipid_en,
+                                   int chip_id, int hit_limit, int ts_en) {
   enc.tree = tree != 0;
   enc.tot_en = tot_en != 0;
   enc.chipid_en = chipid_en != 0;
   enc.chip_id = chip_id & 0x3;
   enc.hit_limit = hit_limit > 0 ? hit_limit : 0;
+  enc.ts_en = ts_en != 0;
   enc.num_events = 0;
   enc.in_event = 0;
   enc.num_regions = 0;
   enc.bits.len = 0;
 }
 
-void sby_model_enc_event_begin(int tag) {
+void sby_model_enc_event_begin(int tag) { sby_model_enc_event_begin_ts(tag, 0); }
+
+void sby_model_enc_event_begin_ts(int tag, int ts) {
   if (enc.in_event || enc.num_events >= SBY_MAX_EVENTS_PER_STREAM)
     enc.errors++;
   enc.in_event = 1;
   enc.tag = tag & 0xff;
+  enc.ts = ts & 0xffff;
   enc.num_regions = 0;
 }
 
@@ -190,6 +207,7 @@ int sby_model_enc_event_end(int truncated) {
     bits_put(&enc.bits, (uint64_t)enc.tag, TAG_W);
   else
     bits_put(&enc.bits, ITAG_FIELD | (uint64_t)enc.tag, ITAG_FIELD_W);
+  if (enc.ts_en) bits_put(&enc.bits, (uint64_t)enc.ts, TS_W);
 
   /* region records */
   for (int r = 0; r < kept; r++) {
@@ -264,6 +282,7 @@ enum { STEP_NEED = 0, STEP_DONE = 1, STEP_ENDED = 2 };
 
 typedef struct {
   int tag;
+  int ts; /* -1 without timestamps */
   int truncated;
   int first_region;
   int num_regions;
@@ -276,6 +295,7 @@ typedef struct {
   int num_blocks;
   int payload_bits;
   int chip_id;
+  int ts_en;
   int error;
 } dec_stream_t;
 
@@ -290,12 +310,14 @@ static struct {
   int tree; /* format of the next stream */
   int tot_en;
   int chipid_en;
+  int ts_en;
 
   int open; /* open stream */
   int resync;
   int s_tree;
   int s_tot_en;
   int s_chipid_en;
+  int s_ts_en;
   int chip_id;
   int payload;
   int num_blocks;
@@ -304,6 +326,7 @@ static struct {
   int state;
   int event_open;
   int event_tag;
+  int event_ts;
   int event_first;
   int event_region;
   int stream_events; /* started */
@@ -370,6 +393,7 @@ static void dec_add_event(int truncated) {
     if (!dec.event) abort();
   }
   dec.event[dec.num_events].tag = dec.event_tag;
+  dec.event[dec.num_events].ts = dec.event_ts;
   dec.event[dec.num_events].truncated = truncated;
   dec.event[dec.num_events].first_region = dec.event_region;
   dec.event[dec.num_events].num_regions = dec.num_regions - dec.event_region;
@@ -395,9 +419,10 @@ static void dec_add_region(int ccol, int qrow, int hitmap, uint64_t tot) {
   dec.num_regions++;
 }
 
-static void dec_start_event(int tag, int first) {
+static void dec_start_event(int tag, int ts, int first) {
   dec.event_open = 1;
   dec.event_tag = tag;
+  dec.event_ts = ts;
   dec.event_first = first;
   dec.event_region = dec.num_regions;
   dec.ccol = 0;
@@ -422,6 +447,7 @@ static void dec_close_stream(int end_pos, int error) {
   dec.stream[dec.num_streams].num_blocks = dec.num_blocks;
   dec.stream[dec.num_streams].payload_bits = end_pos;
   dec.stream[dec.num_streams].chip_id = dec.chip_id;
+  dec.stream[dec.num_streams].ts_en = dec.s_ts_en;
   dec.stream[dec.num_streams].error = error;
   dec.num_streams++;
   dec.open = 0;
@@ -472,11 +498,13 @@ static int dec_region(reader_t *rd, int ccol, int first, int closed) {
 static int dec_step(int closed) {
   reader_t rd = {&dec.bits, dec.pos, 0};
   int code;
+  int ts;
 
   if (dec.state == ST_TAG) {
     int tag = (int)read_bits(&rd, TAG_W);
+    int ts = dec.s_ts_en ? (int)read_bits(&rd, TS_W) : -1;
     if (rd.short_read) return closed ? SBY_DEC_ERR_TRUNCATED : STEP_NEED;
-    dec_start_event(tag, 1);
+    dec_start_event(tag, ts, 1);
     dec.state = ST_CCOL;
     dec.pos = rd.pos;
     return STEP_DONE;
@@ -522,10 +550,11 @@ static int dec_step(int closed) {
   /* internal tag */
   code = (code << (ITAG_FIELD_W - CCOL_W)) |
          (int)read_bits(&rd, ITAG_FIELD_W - CCOL_W);
+  ts = dec.s_ts_en ? (int)read_bits(&rd, TS_W) : -1;
   if (rd.short_read) return closed ? SBY_DEC_ERR_TRUNCATED : STEP_NEED;
   if (dec.stream_events >= SBY_MAX_EVENTS_PER_STREAM) return SBY_DEC_ERR_TAG;
   if (dec.event_open) dec_add_event(0);
-  dec_start_event(code & 0xff, 0);
+  dec_start_event(code & 0xff, ts, 0);
   dec.state = ST_CCOL;
   dec.pos = rd.pos;
   return STEP_DONE;
@@ -554,10 +583,23 @@ void sby_model_dec_reset(void) {
 }
 
 void sby_model_dec_format(int tree, int tot_en, int chipid_en) {
+  sby_model_dec_format_ts(tree, tot_en, chipid_en, 0);
+}
+
+void sby_model_dec_format_ts(int tree, int tot_en, int chipid_en, int ts_en) {
   if (!dec.ready) sby_model_dec_reset();
   dec.tree = tree != 0;
   dec.tot_en = tot_en != 0;
   dec.chipid_en = chipid_en != 0;
+  dec.ts_en = ts_en != 0;
+}
+
+int sby_model_dec_marker(uint64_t block) {
+  int format = (int)(block & 0xff);
+  if (block >> 8 != MARKER_TYPE << 48) return -1;
+  sby_model_dec_format_ts(format & FMT_TREE, format & FMT_TOT_EN,
+                          format & FMT_CHIPID_EN, format & FMT_TS_EN);
+  return format;
 }
 
 int sby_model_dec_block(uint64_t block) {
@@ -572,6 +614,7 @@ int sby_model_dec_block(uint64_t block) {
     dec.s_tree = dec.tree;
     dec.s_tot_en = dec.tot_en;
     dec.s_chipid_en = dec.chipid_en;
+    dec.s_ts_en = dec.ts_en;
     dec.payload = dec.chipid_en ? PAYLOAD_CHIPID_W : PAYLOAD_W;
     dec.chip_id = dec.chipid_en ? (int)(block >> PAYLOAD_CHIPID_W) & 0x3 : 0;
     dec.num_blocks = 0;
@@ -614,7 +657,7 @@ int sby_model_dec_num_events(void) { return dec.num_events; }
 void sby_model_dec_get_event(int ev, int *tag, int *truncated,
                              int *num_regions, int *stream,
                              int *first_in_stream) {
-  static const dec_event_t none = {0, 0, 0, 0, 0, 0};
+  static const dec_event_t none = {0, -1, 0, 0, 0, 0, 0};
   const dec_event_t *event =
       ev >= 0 && ev < dec.num_events ? &dec.event[ev] : &none;
   *tag = event->tag;
@@ -655,7 +698,7 @@ void sby_model_dec_get_parsed(int index, int *ev, int *ccol, int *qrow,
 
 void sby_model_dec_get_stream(int s, int *num_events, int *num_blocks,
                               int *payload_bits) {
-  static const dec_stream_t none = {0, 0, 0, 0, 0};
+  static const dec_stream_t none = {0, 0, 0, 0, 0, 0};
   const dec_stream_t *stream =
       s >= 0 && s < dec.num_streams ? &dec.stream[s] : &none;
   *num_events = stream->num_events;
@@ -665,6 +708,14 @@ void sby_model_dec_get_stream(int s, int *num_events, int *num_blocks,
 
 int sby_model_dec_stream_chip_id(int s) {
   return s >= 0 && s < dec.num_streams ? dec.stream[s].chip_id : 0;
+}
+
+int sby_model_dec_get_event_ts(int ev) {
+  return ev >= 0 && ev < dec.num_events ? dec.event[ev].ts : -1;
+}
+
+int sby_model_dec_stream_ts_en(int s) {
+  return s >= 0 && s < dec.num_streams ? dec.stream[s].ts_en : 0;
 }
 
 int sby_model_dec_stream_error(int s) {
@@ -882,3 +933,253 @@ int sby_model_hist_regions(void) { return hist.regions; }
 void sby_model_hist_write_regions(void) { hist.regions = 0; }
 
 int sby_model_hist_saturated(void) { return hist.saturated; }
+
+/* SELF-TRIGGER PREDICTOR */
+#define ST_GROUP_BITS 0x3full /* six ccols per group */
+#define ST_TAG_MASK 0xff
+#define TS_MASK 0xffff
+
+typedef struct {
+  long long pulse;
+  long long strobe;
+  int tag;
+  int ts;
+  int state;
+} st_candidate_t;
+
+/* The counter holds value from start through hold_end, then counts on. */
+typedef struct {
+  long long start;
+  long long hold_end;
+  int value;
+} ts_segment_t;
+
+static struct {
+  int started;
+  long long cycle; /* last cycle stepped */
+  uint64_t port;   /* port register in the next cycle */
+  long long dead_end;
+  int tag;
+  int prev_reset;
+  int enable;
+  int groups;
+  int delay;
+  int dead;
+
+  st_candidate_t *cand;
+  int num_cand;
+  int cand_cap;
+  int head; /* oldest pending candidate */
+
+  ts_segment_t *seg;
+  int num_seg;
+  int seg_cap;
+  int errors;
+} st;
+
+void sby_model_st_init(void) {
+  free(st.cand);
+  free(st.seg);
+  memset(&st, 0, sizeof(st));
+}
+
+static int clamp(int value, int low, int high) {
+  return value < low ? low : value > high ? high : value;
+}
+
+int sby_model_st_stored(int addr, int data) {
+  int word = data & 0xffff;
+  switch (addr) {
+    case SBY_REG_SELF_TRIG:
+      return word & (SBY_ST_GROUPS_MASK | SBY_ST_ENABLE);
+    case SBY_REG_SELF_TRIG_DELAY:
+      return clamp(word, SBY_ST_DELAY_MIN, SBY_ST_DELAY_MAX);
+    case SBY_REG_SELF_TRIG_DEAD:
+      return clamp(word, SBY_ST_DEAD_MIN, SBY_ST_DEAD_MAX);
+    case SBY_REG_TIMESTAMP:
+      return word;
+    default:
+      return -1;
+  }
+}
+
+static void ts_push(long long start, int value) {
+  if (st.num_seg == st.seg_cap) {
+    st.seg_cap = st.seg_cap ? 2 * st.seg_cap : 64;
+    st.seg = (ts_segment_t *)realloc(st.seg,
+                                     sizeof(ts_segment_t) * (size_t)st.seg_cap);
+    if (!st.seg) abort();
+  }
+  st.seg[st.num_seg].start = start;
+  st.seg[st.num_seg].hold_end = start;
+  st.seg[st.num_seg].value = value & TS_MASK;
+  st.num_seg++;
+}
+
+static int ts_of(const ts_segment_t *seg, long long cycle) {
+  if (cycle <= seg->hold_end) return seg->value;
+  return (int)(((long long)seg->value + (cycle - seg->hold_end)) & TS_MASK);
+}
+
+int sby_model_st_timestamp(long long cycle) {
+  int low = 0, high = st.num_seg - 1;
+  if (!st.started || st.num_seg == 0 || cycle < st.seg[0].start ||
+      cycle > st.cycle)
+    return -1;
+  while (low < high) {
+    int mid = (low + high + 1) / 2;
+    if (st.seg[mid].start <= cycle)
+      low = mid;
+    else
+      high = mid - 1;
+  }
+  return ts_of(&st.seg[low], cycle);
+}
+
+int sby_model_st_event_ts(long long cycle, int delay) {
+  int count = sby_model_st_timestamp(cycle);
+  if (count < 0) return -1;
+  return (count + 1 - delay) & TS_MASK;
+}
+
+static void st_drop_pending(void) {
+  for (; st.head < st.num_cand; st.head++)
+    st.cand[st.head].state = SBY_ST_DROPPED;
+}
+
+static void st_add(long long pulse, long long strobe) {
+  if (st.num_cand == st.cand_cap) {
+    st.cand_cap = st.cand_cap ? 2 * st.cand_cap : 1024;
+    st.cand = (st_candidate_t *)realloc(
+        st.cand, sizeof(st_candidate_t) * (size_t)st.cand_cap);
+    if (!st.cand) abort();
+  }
+  st.cand[st.num_cand] =
+      (st_candidate_t){pulse, strobe, -1, -1, SBY_ST_PENDING};
+  st.num_cand++;
+}
+
+static uint64_t st_group_mask(int groups) {
+  uint64_t mask = 0;
+  for (int group = 0; group < 8; group++)
+    if ((groups >> group) & 1) mask |= ST_GROUP_BITS << (6 * group);
+  return mask;
+}
+
+static int st_cycle(long long t, int reset, uint64_t hit_or, int st_written,
+                    int ts_load, int ts_value) {
+  int due = -1;
+  int count;
+
+  /* timestamp counter */
+  if (ts_load) {
+    ts_push(t, ts_value);
+  } else if (st.num_seg == 0) {
+    ts_push(t, 0);
+  } else if (st.prev_reset) {
+    ts_segment_t *last = &st.seg[st.num_seg - 1];
+    if (last->hold_end == t - 1 && last->value == 0)
+      last->hold_end = t;
+    else
+      ts_push(t, 0);
+  }
+  count = ts_of(&st.seg[st.num_seg - 1], t);
+  st.cycle = t;
+  st.prev_reset = reset;
+
+  if (reset) {
+    st_drop_pending();
+    st.port = 0;
+    st.dead_end = t;
+    st.tag = 0;
+    return -1;
+  }
+
+  /* due flop */
+  if (st.head < st.num_cand && st.cand[st.head].strobe - 1 == t) {
+    st_candidate_t *cand = &st.cand[st.head];
+    cand->state = SBY_ST_DUE;
+    cand->tag = st.tag;
+    cand->ts = (count + 1 - st.delay) & TS_MASK;
+    st.tag = (st.tag + 1) & ST_TAG_MASK;
+    due = st.head++;
+  }
+
+  /* candidate from the port register */
+  if (!st_written && st.enable && (st.port & st_group_mask(st.groups)) &&
+      t > st.dead_end) {
+    st_add(t - 1, t - 1 + st.delay);
+    st.dead_end = t + st.dead;
+  }
+
+  if (st_written) {
+    st_drop_pending();
+    st.port = 0;
+    st.dead_end = t;
+  } else {
+    st.port = hit_or & ((1ull << SBY_MAX_CCOL) - 1);
+  }
+  return due;
+}
+
+int sby_model_st_step(long long cycle, int rst_n, uint64_t hit_or, int enable,
+                      int groups, int delay, int dead, int st_written,
+                      int ts_load, int ts_value) {
+  int due;
+
+  if (st.started && cycle <= st.cycle) {
+    st.errors++;
+    return -1;
+  }
+  if (delay < SBY_ST_DELAY_MIN || delay > SBY_ST_DELAY_MAX || dead < SBY_ST_DEAD_MIN ||
+      dead > SBY_ST_DEAD_MAX)
+    st.errors++;
+  delay = clamp(delay, SBY_ST_DELAY_MIN, SBY_ST_DELAY_MAX);
+  dead = clamp(dead, SBY_ST_DEAD_MIN, SBY_ST_DEAD_MAX);
+
+  /* a gap is filled with idle cycles under the last settings */
+  if (st.started)
+    for (long long t = st.cycle + 1; t < cycle; t++) st_cycle(t, 0, 0, 0, 0, 0);
+
+  /* Pending candidates keep their order only while the delay stays, and the
+     delay changes only with a clearing write. */
+  if (st.started && delay != st.delay && !st_written && rst_n &&
+      st.head < st.num_cand)
+    st.errors++;
+
+  st.started = 1;
+  st.enable = enable != 0;
+  st.groups = groups & 0xff;
+  st.delay = delay;
+  st.dead = dead;
+  due = st_cycle(cycle, !rst_n, hit_or, st_written != 0, ts_load != 0, ts_value);
+  return due;
+}
+
+int sby_model_st_num_candidates(void) { return st.num_cand; }
+
+int sby_model_st_get_candidate(int index, long long *pulse, long long *strobe,
+                               int *tag, int *ts) {
+  if (index < 0 || index >= st.num_cand) {
+    *pulse = -1;
+    *strobe = -1;
+    *tag = -1;
+    *ts = -1;
+    return -1;
+  }
+  *pulse = st.cand[index].pulse;
+  *strobe = st.cand[index].strobe;
+  *tag = st.cand[index].tag;
+  *ts = st.cand[index].ts;
+  return st.cand[index].state;
+}
+
+int sby_model_st_find(int tag, int ts, int from) {
+  for (int index = from < 0 ? 0 : from; index < st.num_cand; index++)
+    if (st.cand[index].state == SBY_ST_DUE && st.cand[index].tag == tag &&
+        st.cand[index].ts == ts)
+      return index;
+  return -1;
+}
+
+int sby_model_st_errors(void) { return st.errors; }

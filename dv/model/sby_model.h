@@ -29,7 +29,11 @@ extern "C" {
 /* ENCODER */
 void sby_model_enc_stream_begin(int tree, int tot_en, int chipid_en,
                                 int chip_id, int hit_limit);
+/* ts_en puts each event's timestamp after its tag (FORMAT.TIMESTAMP) */
+void sby_model_enc_stream_begin_ts(int tree, int tot_en, int chipid_en,
+                                   int chip_id, int hit_limit, int ts_en);
 void sby_model_enc_event_begin(int tag);
+void sby_model_enc_event_begin_ts(int tag, int ts);
 void sby_model_enc_region(int ccol, int qrow, int hitmap, uint64_t tot);
 int sby_model_enc_event_end(int truncated);
 int sby_model_enc_stream_end(void);
@@ -42,6 +46,10 @@ int sby_model_enc_errors(void); /* calls out of order or out of range */
 /* DECODER */
 void sby_model_dec_reset(void);
 void sby_model_dec_format(int tree, int tot_en, int chipid_en);
+void sby_model_dec_format_ts(int tree, int tot_en, int chipid_en, int ts_en);
+/* A format marker sets the format of the next stream and returns its bits
+   7:0. Any other block returns -1 and changes nothing. */
+int sby_model_dec_marker(uint64_t block);
 int sby_model_dec_block(uint64_t block);
 void sby_model_dec_flush(void);
 int sby_model_dec_num_events(void);
@@ -53,6 +61,8 @@ void sby_model_dec_get_region(int ev, int r, int *ccol, int *qrow,
 int sby_model_dec_num_streams(void);
 void sby_model_dec_get_stream(int s, int *num_events, int *num_blocks,
                               int *payload_bits);
+int sby_model_dec_get_event_ts(int ev); /* -1 without timestamps */
+int sby_model_dec_stream_ts_en(int s);
 int sby_model_dec_stream_chip_id(int s);
 int sby_model_dec_stream_error(int s); /* stream closed by an error */
 int sby_model_dec_errors(void);
@@ -109,6 +119,46 @@ int sby_model_hist_regions(void);
 void sby_model_hist_write_regions(void);
 int sby_model_hist_saturated(void);
 
+/* SELF-TRIGGERED MODE */
+#define SBY_REG_SELF_TRIG 0x20
+#define SBY_REG_SELF_TRIG_DELAY 0x21
+#define SBY_REG_SELF_TRIG_DEAD 0x22
+#define SBY_REG_TIMESTAMP 0x23
+#define SBY_ST_ENABLE 0x0001
+#define SBY_ST_GROUPS_MASK 0xff00
+#define SBY_ST_DELAY_MIN 4
+#define SBY_ST_DELAY_MAX 1023
+#define SBY_ST_DEAD_MIN 2
+#define SBY_ST_DEAD_MAX 255
+
+/* candidate states */
+#define SBY_ST_PENDING 0
+#define SBY_ST_DUE 1
+#define SBY_ST_DROPPED 2
+
+void sby_model_st_init(void);
+/* One clock cycle with the inputs and voted register values seen in it.
+   st_written marks cycle W of a SELF_TRIG, SELF_TRIG_DELAY or SELF_TRIG_DEAD
+   write, ts_load cycle W of a TIMESTAMP write (the counter holds ts_value).
+   A gap in cycle numbers is filled with idle cycles under the last settings.
+   Returns the candidate due in this cycle (decided, strobe next cycle), or
+   -1. */
+int sby_model_st_step(long long cycle, int rst_n, uint64_t hit_or, int enable,
+                      int groups, int delay, int dead, int st_written,
+                      int ts_load, int ts_value);
+int sby_model_st_num_candidates(void);
+/* Returns the state, tag and ts are -1 until the candidate falls due */
+int sby_model_st_get_candidate(int index, long long *pulse, long long *strobe,
+                               int *tag, int *ts);
+int sby_model_st_find(int tag, int ts, int from);
+/* Counter value in a cycle already stepped, -1 otherwise */
+int sby_model_st_timestamp(long long cycle);
+/* Timestamp of a trigger decided in cycle: count + 1 - delay */
+int sby_model_st_event_ts(long long cycle, int delay);
+/* Value stored by a write, -1 for an address outside the mode */
+int sby_model_st_stored(int addr, int data);
+int sby_model_st_errors(void);
+
 /* DPI-C */
 #ifdef SBY_MODEL_DPI
 #include "svdpi.h"
@@ -118,6 +168,9 @@ void sby_enc_event_begin(int tag);
 void sby_enc_region(int ccol, int qrow, int hitmap, const svBitVecVal *tot);
 int sby_enc_event_end(int truncated);
 int sby_enc_stream_end(void);
+void sby_enc_stream_begin_ts(int tree, int tot_en, int chipid_en, int chip_id,
+                             int hit_limit, int ts_en);
+void sby_enc_event_begin_ts(int tag, int ts);
 void sby_enc_get_block(int index, svBitVecVal *block);
 int sby_enc_stream_bits(void);
 int sby_enc_hitmap(int tree, int hitmap, svBitVecVal *code);
@@ -125,6 +178,10 @@ int sby_enc_tot(int tot_en, int hitmap, const svBitVecVal *tot,
                 svBitVecVal *field);
 void sby_dec_reset(void);
 void sby_dec_format(int tree, int tot_en, int chipid_en);
+void sby_dec_format_ts(int tree, int tot_en, int chipid_en, int ts_en);
+int sby_dec_marker(const svBitVecVal *block);
+int sby_dec_get_event_ts(int ev);
+int sby_dec_stream_ts_en(int s);
 int sby_dec_block(const svBitVecVal *block);
 void sby_dec_flush(void);
 int sby_dec_num_events(void);
@@ -156,6 +213,18 @@ int sby_link_start_decode(const svBitVecVal *block, int *code, int *word);
 void sby_link_sync_reset(int slot, int code);
 int sby_link_sync_block(int slot, const svBitVecVal *block,
                         svBitVecVal *errors);
+void sby_st_init(void);
+int sby_st_step(long long cycle, int rst_n, long long hit_or, int enable,
+                int groups, int delay, int dead, int st_written, int ts_load,
+                int ts_value);
+int sby_st_num_candidates(void);
+int sby_st_get_candidate(int index, long long *pulse, long long *strobe,
+                         int *tag, int *ts);
+int sby_st_find(int tag, int ts, int from);
+int sby_st_timestamp(long long cycle);
+int sby_st_event_ts(long long cycle, int delay);
+int sby_st_stored(int addr, int data);
+int sby_st_errors(void);
 #endif
 
 #ifdef __cplusplus

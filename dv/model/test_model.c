@@ -66,6 +66,7 @@ typedef struct {
 
 typedef struct {
   int tag;
+  int ts;
   int truncated; /* cause outside the model */
   int num_regions;
   test_region_t region[MAX_TEST_REGIONS];
@@ -77,6 +78,7 @@ typedef struct {
   int chipid_en;
   int chip_id;
   int hit_limit;
+  int ts_en;
 } test_format_t;
 
 static test_event_t events[MAX_TEST_EVENTS];
@@ -85,10 +87,10 @@ static uint64_t blocks[MAX_BLOCKS];
 /* Encodes events into blocks[]. Returns the number of blocks. */
 static int encode(const test_format_t *fmt, int count, int *sent_truncated) {
   int num_blocks;
-  sby_model_enc_stream_begin(fmt->tree, fmt->tot_en, fmt->chipid_en,
-                             fmt->chip_id, fmt->hit_limit);
+  sby_model_enc_stream_begin_ts(fmt->tree, fmt->tot_en, fmt->chipid_en,
+                                fmt->chip_id, fmt->hit_limit, fmt->ts_en);
   for (int e = 0; e < count; e++) {
-    sby_model_enc_event_begin(events[e].tag);
+    sby_model_enc_event_begin_ts(events[e].tag, events[e].ts);
     for (int r = 0; r < events[e].num_regions; r++)
       sby_model_enc_region(events[e].region[r].ccol, events[e].region[r].qrow,
                            events[e].region[r].hitmap, events[e].region[r].tot);
@@ -122,8 +124,12 @@ static int compare_event(const char *name, int ev, const test_event_t *event,
   int expect_trunc = event->truncated || kept < event->num_regions;
 
   sby_model_dec_get_event(ev, &tag, &truncated, &num_regions, &stream, &first);
+  int ts = sby_model_dec_get_event_ts(ev);
+  int want_ts = fmt->ts_en ? event->ts : -1;
   check(tag == event->tag, name, "event %d tag %02x, expected %02x", ev, tag,
         event->tag);
+  check(ts == want_ts, name, "event %d timestamp %d, expected %d", ev, ts,
+        want_ts);
   check(truncated == expect_trunc, name, "event %d truncated %d, expected %d",
         ev, truncated, expect_trunc);
   check(first == first_in_stream, name, "event %d first_in_stream %d", ev,
@@ -202,7 +208,7 @@ static void check_blocks(const char *name, const bitstr_t *want, int chipid_en,
 static int decode_blocks(const test_format_t *fmt, const uint64_t *data,
                          int count) {
   int error = 0;
-  sby_model_dec_format(fmt->tree, fmt->tot_en, fmt->chipid_en);
+  sby_model_dec_format_ts(fmt->tree, fmt->tot_en, fmt->chipid_en, fmt->ts_en);
   for (int b = 0; b < count; b++) {
     int code = sby_model_dec_block(data[b]);
     if (code < 0 && !error) error = code;
@@ -268,6 +274,7 @@ static void expect_stream(bitstr_t *str, const test_format_t *fmt, int count) {
       str_add_value(str, (uint64_t)event->tag, 8);
     else
       str_add_value(str, 0x700u | (uint64_t)event->tag, 11);
+    if (fmt->ts_en) str_add_value(str, (uint64_t)event->ts, 16);
     for (int r = 0; r < kept; r++) {
       const test_region_t *region = &event->region[r];
       int new_ccol = r == 0 || event->region[r - 1].ccol != region->ccol;
@@ -308,7 +315,7 @@ static void test_reference_example(void) {
         len);
 
   /* the example region in a stream, tree mode with ToT */
-  test_format_t fmt = {1, 1, 0, 0, 0};
+  test_format_t fmt = {1, 1, 0, 0, 0, 0};
   events[0].tag = 0xa5;
   events[0].truncated = 0;
   events[0].num_regions = 1;
@@ -343,7 +350,7 @@ static void test_all_hitmaps(void) {
   int before = failed;
 
   for (int tree = 0; tree < 2; tree++) {
-    test_format_t fmt = {tree, 1, 0, 0, 0};
+    test_format_t fmt = {tree, 1, 0, 0, 0, 0};
     sby_model_dec_reset();
     for (int hitmap = 1; hitmap <= 0xffff && failed - before < 10; hitmap++) {
       uint32_t code;
@@ -370,6 +377,7 @@ static void make_event(test_event_t *event, int max_regions) {
   int qrow = rng_below(192);
 
   event->tag = rng_below(256);
+  event->ts = rng_below(65536);
   event->truncated = rng_below(10) == 0;
   event->num_regions = 0;
   while (event->num_regions < count && ccol <= 48) {
@@ -420,20 +428,23 @@ static int check_stream(const char *name, int stream, const test_format_t *fmt,
   check(sby_model_dec_stream_chip_id(stream) == (fmt->chipid_en ? fmt->chip_id : 0),
         name, "stream %d chip ID %d", stream,
         sby_model_dec_stream_chip_id(stream));
+  check(sby_model_dec_stream_ts_en(stream) == fmt->ts_en, name,
+        "stream %d timestamp flag %d", stream, sby_model_dec_stream_ts_en(stream));
   return hits;
 }
 
 static bitstr_t random_bits;
 
-static void test_random_round_trip(void) {
-  const char *name = "random_round_trip";
+/* ts_mode 0 sends no timestamps, 1 draws FORMAT.TIMESTAMP per stream and
+   sets the decoder's format from the stream's format marker. */
+static void random_round_trip(const char *name, int ts_mode) {
   int before = failed;
   int hits = 0;
   int exact_end = 0;
   int short_tail = 0;
   int with_limit = 0;
   int multi_block = 0;
-  test_format_t last_fmt = {0, 0, 0, 0, 0};
+  test_format_t last_fmt = {0, 0, 0, 0, 0, 0};
   int last_first = 0, last_count = 0, last_blocks = 0, last_bits = 0;
 
   sby_model_dec_reset();
@@ -450,6 +461,7 @@ static void test_random_round_trip(void) {
     fmt.chipid_en = rng_below(2);
     fmt.chip_id = rng_below(4);
     fmt.hit_limit = rng_below(4) == 0 ? 1 + rng_below(60) : 0;
+    fmt.ts_en = ts_mode ? rng_below(4) != 0 : 0;
     with_limit += fmt.hit_limit > 0;
     for (int e = 0; e < count; e++) make_event(&events[e], 30);
 
@@ -462,7 +474,19 @@ static void test_random_round_trip(void) {
     multi_block += num_blocks > 1;
 
     /* the NS block of this stream completes the previous one */
-    error = decode_blocks(&fmt, blocks, num_blocks);
+    if (ts_mode) {
+      int format = fmt.ts_en << 7 | rng_below(3) << 5 | fmt.chip_id << 3 |
+                   fmt.chipid_en << 2 | fmt.tot_en << 1 | fmt.tree;
+      int got = sby_model_dec_marker(0x03ull << 56 | (uint64_t)format);
+      check(got == format, name, "marker %02x decoded as %d", format, got);
+      error = 0;
+      for (int b = 0; b < num_blocks; b++) {
+        int code = sby_model_dec_block(blocks[b]);
+        if (code < 0 && !error) error = code;
+      }
+    } else {
+      error = decode_blocks(&fmt, blocks, num_blocks);
+    }
     check(error == 0, name, "stream %d decoder error %d", stream, error);
     if (stream > 0)
       hits += check_stream(name, stream - 1, &last_fmt, last_first,
@@ -489,14 +513,20 @@ static void test_random_round_trip(void) {
   result(name, before);
 }
 
+static void test_random_round_trip(void) {
+  random_round_trip("random_round_trip", 0);
+}
+
 static void test_chip_id(void) {
   const char *name = "chip_id";
   int before = failed;
   static bitstr_t want;
 
-  for (int chipid_en = 0; chipid_en < 2; chipid_en++) {
-    test_format_t fmt = {0, 1, chipid_en, 2, 0};
+  for (int mode = 0; mode < 4; mode++) {
+    int chipid_en = mode & 1;
+    test_format_t fmt = {0, 1, chipid_en, 2, 0, mode >> 1};
     events[0].tag = 0x5a;
+    events[0].ts = 0xbeef;
     events[0].truncated = 0;
     events[0].num_regions = 12;
     for (int r = 0; r < 12; r++)
@@ -526,7 +556,7 @@ static void test_events_per_stream(void) {
 
   sby_model_dec_reset();
   for (int i = 0; i < 2; i++) {
-    test_format_t fmt = {i, 1, 0, 0, 0};
+    test_format_t fmt = {i, 1, 0, 0, 0, 0};
     for (int e = 0; e < counts[i]; e++) make_event(&events[e], 8);
     int num_blocks = encode(&fmt, counts[i], NULL);
     expect_stream(&want, &fmt, counts[i]);
@@ -554,12 +584,14 @@ static void test_payload_boundary(void) {
   int before = failed;
   static bitstr_t want;
 
-  for (int chipid_en = 0; chipid_en < 2; chipid_en++) {
+  for (int mode = 0; mode < 4; mode++) {
+    int chipid_en = mode & 1;
+    int ts_en = mode >> 1;
     int payload = chipid_en ? 61 : 63;
     for (int length = 1; length <= 2; length++) {
       int found = 0;
       for (int trial = 0; trial < 200000 && !found; trial++) {
-        test_format_t fmt = {rng_below(2), rng_below(2), chipid_en, 1, 0};
+        test_format_t fmt = {rng_below(2), rng_below(2), chipid_en, 1, 0, ts_en};
         int count = 1 + rng_below(2);
         for (int e = 0; e < count; e++) make_event(&events[e], 3);
         int num_blocks = encode(&fmt, count, NULL);
@@ -595,7 +627,8 @@ static void test_payload_boundary(void) {
         for (int e = 0; e < count && sby_model_dec_num_events() == count + 1; e++)
           compare_event(name, e, &events[e], &fmt, e == 0);
       }
-      check(found, name, "no stream of %d bits found", length * payload);
+      check(found, name, "no stream of %d bits found (chip ID %d, timestamps %d)",
+            length * payload, chipid_en, ts_en);
     }
   }
   result(name, before);
@@ -604,7 +637,7 @@ static void test_payload_boundary(void) {
 static void test_full_region(void) {
   const char *name = "full_region";
   int before = failed;
-  test_format_t fmt = {1, 1, 0, 0, 0};
+  test_format_t fmt = {1, 1, 0, 0, 0, 0};
   uint32_t code;
   int len = sby_model_enc_hitmap(1, 0xffff, &code);
 
@@ -623,7 +656,7 @@ static void test_empty_event(void) {
   const char *name = "empty_event";
   int before = failed;
   static bitstr_t want;
-  test_format_t fmt = {1, 1, 0, 0, 0};
+  test_format_t fmt = {1, 1, 0, 0, 0, 0};
 
   /* one empty event alone */
   events[0].tag = 0x81;
@@ -672,7 +705,7 @@ static void test_hit_limit(void) {
   events[0].region[2] = (test_region_t){2, 7, 0x000f, 0};
   events[0].region[3] = (test_region_t){4, 0, 0x0001, 0};
 
-  test_format_t fmt = {0, 0, 0, 0, 5};
+  test_format_t fmt = {0, 0, 0, 0, 5, 0};
   int num_blocks = encode(&fmt, 1, sent);
   str_add(&want, "00111100 000010 0 0 00000101 0000000000000111");
   str_add(&want, "1 1 0000001100000000 110111");
@@ -740,7 +773,7 @@ static void test_cluster_size(void) {
       for (int e = 0; e < 40; e++) {
         make_cluster_event(occupancy[o], sizes[s]);
         for (int tree = 0; tree < 2; tree++) {
-          test_format_t fmt = {tree, 1, 0, 0, 0};
+          test_format_t fmt = {tree, 1, 0, 0, 0, 0};
           hits += round_trip(name, &fmt, 1);
           if (tree)
             tree_bits += sby_model_enc_stream_bits();
@@ -773,7 +806,7 @@ typedef struct {
 static int decode_string(const char *bits, int tot_en, int drop_ns) {
   static bitstr_t str;
   static uint64_t data[MAX_BLOCKS];
-  test_format_t fmt = {0, tot_en, 0, 0, 0};
+  test_format_t fmt = {0, tot_en, 0, 0, 0, 0};
   int count;
   int error;
 
@@ -860,7 +893,7 @@ static void test_decoder_rejects(void) {
         "internal tag 1f decoded as %02x", tag);
 
   /* a block of padding alone, and a data block after the end code */
-  test_format_t fmt = {0, 0, 0, 0, 0};
+  test_format_t fmt = {0, 0, 0, 0, 0, 0};
   uint64_t data[3];
   strcpy(text, "00000001");
   for (int e = 0; e < 5; e++) strcat(text, " 11100000001");
@@ -1304,7 +1337,7 @@ static void test_hist_random(void) {
 static void test_dec_parsed(void) {
   const char *name = "dec_parsed";
   int before = failed;
-  test_format_t fmt = {1, 1, 0, 0, 0};
+  test_format_t fmt = {1, 1, 0, 0, 0, 0};
   int count = 6;
   int parsed = 0;
 
@@ -1342,6 +1375,707 @@ static void test_dec_parsed(void) {
   result(name, before);
 }
 
+
+/* TIMESTAMP FIELD */
+static void test_ts_stream(void) {
+  const char *name = "ts_stream";
+  int before = failed;
+  static bitstr_t want;
+  test_format_t fmt = {1, 1, 0, 0, 0, 1};
+
+  /* empty, one region, empty truncated, empty */
+  events[0] = (test_event_t){.tag = 0x81, .ts = 0x1234};
+  events[1] = (test_event_t){.tag = 0x02, .ts = 0xfffe, .num_regions = 1};
+  events[1].region[0] = (test_region_t){9, 0, 0x0100, 0x0000000500000000ull};
+  events[2] = (test_event_t){.tag = 0x03, .ts = 0x0001, .truncated = 1};
+  events[3] = (test_event_t){.tag = 0x04, .ts = 0x8000};
+  int num_blocks = encode(&fmt, 4, NULL);
+  want.len = 0;
+  str_add(&want, "10000001 0001001000110100");
+  str_add(&want, "11100000010 1111111111111110");
+  str_add(&want, "001001 1 0 00000000 0 10 10 10 0101");
+  str_add(&want, "11100000011 0000000000000001 110111");
+  str_add(&want, "11100000100 1000000000000000");
+  check_blocks(name, &want, 0, 0, num_blocks);
+  sby_model_dec_reset();
+  round_trip(name, &fmt, 4);
+
+  /* first event truncated after a region, plain without ToT */
+  fmt = (test_format_t){0, 0, 0, 0, 0, 1};
+  events[0] = (test_event_t){.tag = 0x3c, .ts = 0x00ff, .truncated = 1,
+                             .num_regions = 1};
+  events[0].region[0] = (test_region_t){2, 5, 0x0007, 0};
+  num_blocks = encode(&fmt, 1, NULL);
+  want.len = 0;
+  str_add(&want, "00111100 0000000011111111");
+  str_add(&want, "000010 1 0 00000101 0000000000000111 110111");
+  check_blocks(name, &want, 0, 0, num_blocks);
+  round_trip(name, &fmt, 1);
+
+  /* the same events without the field decode with ts -1 */
+  fmt.ts_en = 0;
+  round_trip(name, &fmt, 1);
+
+  /* the old calls send no timestamp */
+  sby_model_enc_stream_begin(0, 0, 0, 0, 0);
+  sby_model_enc_event_begin(0x3c);
+  sby_model_enc_event_end(0);
+  sby_model_enc_stream_end();
+  check(sby_model_enc_stream_bits() == 8, name, "old calls give %d bits",
+        sby_model_enc_stream_bits());
+  result(name, before);
+}
+
+/* Streams of exactly one and two full blocks, with timestamps and chip ID.
+   Tree mode without ToT: empty events, then one event whose single-pixel
+   regions are a new ccol and its neighbours. */
+static void test_ts_boundary(void) {
+  const char *name = "ts_boundary";
+  int before = failed;
+  static bitstr_t want;
+
+  for (int chipid_en = 0; chipid_en < 2; chipid_en++) {
+    int payload = chipid_en ? 61 : 63;
+    test_format_t fmt = {1, 0, chipid_en, 3, 0, 1};
+    for (int length = 1; length <= 2; length++) {
+      int target = length * payload;
+      int found = 0;
+      for (int count = 1; count <= 16 && !found; count++)
+        for (int first = 0; first < 16 && !found; first++)
+          for (int others = 0; others <= 4 && !found; others++)
+            for (int pixel = 0; pixel < 16 && !found; pixel++) {
+              int bits = 24 + 27 * (count - 1) + 16 + tree_length(1 << first) +
+                         others * (2 + tree_length(1 << pixel));
+              if (bits != target) continue;
+              found = 1;
+              for (int e = 0; e < count; e++)
+                events[e] = (test_event_t){.tag = 0xf0 + e,
+                                           .ts = 0xa5a5 ^ (e * 0x1111)};
+              test_event_t *last = &events[count - 1];
+              last->num_regions = 1 + others;
+              last->region[0] = (test_region_t){17, 100, 1 << first, 0};
+              for (int r = 1; r <= others; r++)
+                last->region[r] = (test_region_t){17, 100 + r, 1 << pixel, 0};
+              int num_blocks = encode(&fmt, count, NULL);
+              check(num_blocks == length && sby_model_enc_stream_bits() == target,
+                    name, "%d bits in %d blocks, expected %d in %d",
+                    sby_model_enc_stream_bits(), num_blocks, target, length);
+              expect_stream(&want, &fmt, count);
+              check_blocks(name, &want, chipid_en, 3, num_blocks);
+              sby_model_dec_reset();
+              round_trip(name, &fmt, count);
+              check(sby_model_dec_stream_chip_id(0) == (chipid_en ? 3 : 0),
+                    name, "chip ID %d", sby_model_dec_stream_chip_id(0));
+              printf("  %d bits: %d events, %d regions\n", target, count,
+                     1 + others);
+            }
+      check(found, name, "no directed stream of %d bits", target);
+    }
+  }
+  result(name, before);
+}
+
+static void test_ts_random_round_trip(void) {
+  random_round_trip("ts_random_round_trip", 1);
+}
+
+static void test_ts_decoder(void) {
+  const char *name = "ts_decoder";
+  int before = failed;
+  static bitstr_t str;
+  uint64_t data[2];
+  int tag, truncated, num_regions, stream, first;
+
+  /* markers */
+  sby_model_dec_reset();
+  check(sby_model_dec_marker(0x0300000000000080ull) == 0x80, name,
+        "timestamp marker refused");
+  check(sby_model_dec_marker(0x0300000000000180ull) == -1, name,
+        "marker with bit 8 set taken");
+  check(sby_model_dec_marker(0x0100000000000000ull) == -1, name,
+        "idle block taken as a marker");
+  check(sby_model_dec_marker(0x0400000000000080ull) == -1, name,
+        "test-start block taken as a marker");
+
+  /* the last marker taken holds: tag 0x12, timestamp 0x3456, end */
+  str.len = 0;
+  str_add(&str, "00010010 0011010001010110 000000");
+  str_blocks(&str, 0, 0, data);
+  check(sby_model_dec_block(data[0]) == 0, name, "stream refused");
+  sby_model_dec_get_event(0, &tag, &truncated, &num_regions, &stream, &first);
+  check(sby_model_dec_num_events() == 1 && tag == 0x12 &&
+            sby_model_dec_get_event_ts(0) == 0x3456 && first,
+        name, "event %02x ts %d", tag, sby_model_dec_get_event_ts(0));
+  check(sby_model_dec_stream_ts_en(0) == 1, name, "stream flag not kept");
+
+  /* a marker without the bit turns the field off for the next stream */
+  check(sby_model_dec_marker(0x0300000000000002ull) == 0x02, name,
+        "plain marker refused");
+  str.len = 0;
+  str_add(&str, "00010010 000000");
+  str_blocks(&str, 0, 0, data);
+  check(sby_model_dec_block(data[0]) == 0, name, "stream refused");
+  sby_model_dec_flush();
+  check(sby_model_dec_num_events() == 2 &&
+            sby_model_dec_get_event_ts(1) == -1 &&
+            sby_model_dec_stream_ts_en(1) == 0,
+        name, "field read without FORMAT.TIMESTAMP");
+
+  /* an internal tag whose timestamp is cut by the end of the stream */
+  str.len = 0;
+  str_add(&str, "00000001 0000000000000001 11100000010 0000000000000010");
+  str_add(&str, "11100000011 0");
+  check(str.len == 63, name, "directed stream is %d bits", str.len);
+  str_blocks(&str, 0, 0, data);
+  sby_model_dec_reset();
+  sby_model_dec_format_ts(0, 0, 0, 1);
+  check(sby_model_dec_block(data[0]) == 0, name, "open stream refused");
+  sby_model_dec_flush();
+  check(sby_model_dec_last_error() == SBY_DEC_ERR_TRUNCATED, name,
+        "cut timestamp gives error %d", sby_model_dec_last_error());
+  result(name, before);
+}
+
+/* SELF-TRIGGER PREDICTOR */
+typedef struct {
+  int enable;
+  int groups;
+  int delay;
+  int dead;
+} st_regs_t;
+
+static const st_regs_t st_reset_regs = {0, 0xff, 128, 16};
+static st_regs_t st_regs;
+static long long st_now;
+static int st_due; /* index due in the last cycle, -1 */
+
+static int st_cycle_in(int rst_n, uint64_t hit_or, int written, int load,
+                       int value) {
+  st_due = sby_model_st_step(st_now, rst_n, hit_or, st_regs.enable,
+                             st_regs.groups, st_regs.delay, st_regs.dead,
+                             written, load, value);
+  st_now++;
+  return st_due;
+}
+
+static int st_pulse(uint64_t hit_or) { return st_cycle_in(1, hit_or, 0, 0, 0); }
+
+/* Returns the number of self-triggers due in n idle cycles */
+static int st_idle(int n) {
+  int due = 0;
+  for (int i = 0; i < n; i++) due += st_pulse(0) >= 0;
+  return due;
+}
+
+/* Reset for four cycles, then the given settings as if written while idle */
+static void st_start(int enable, int groups, int delay, int dead) {
+  sby_model_st_init();
+  st_now = 0;
+  st_regs = st_reset_regs;
+  for (int i = 0; i < 4; i++) st_cycle_in(0, 0, 0, 0, 0);
+  st_regs = (st_regs_t){enable, groups, delay, dead};
+  st_cycle_in(1, 0, 1, 0, 0);
+}
+
+static void st_run_to(long long cycle) {
+  while (st_now < cycle) st_pulse(0);
+}
+
+static int st_state(int index, long long *pulse, long long *strobe, int *tag,
+                    int *ts) {
+  return sby_model_st_get_candidate(index, pulse, strobe, tag, ts);
+}
+
+static void test_st_single(void) {
+  const char *name = "st_single";
+  int before = failed;
+  long long pulse, strobe;
+  int tag, ts;
+
+  st_start(1, 0xff, 10, 16);
+  long long p = 100;
+  st_run_to(p);
+  check(st_pulse(1) < 0, name, "due in the pulse cycle");
+  for (long long t = p + 1; t < p + 9; t++)
+    check(st_pulse(0) < 0, name, "due in cycle P + %lld", t - p);
+  check(st_pulse(0) == 0, name, "candidate not due in P + 9");
+  check(st_idle(50) == 0, name, "second self-trigger");
+  check(sby_model_st_num_candidates() == 1, name, "%d candidates",
+        sby_model_st_num_candidates());
+  check(st_state(0, &pulse, &strobe, &tag, &ts) == SBY_ST_DUE, name,
+        "candidate not due");
+  check(pulse == p && strobe == p + 10 && tag == 0, name,
+        "pulse %lld strobe %lld tag %d", pulse, strobe, tag);
+  /* counter 0 in the first cycle after reset (cycle 4) */
+  check(ts == (int)(p - 4) && ts == sby_model_st_timestamp(p) &&
+            ts == sby_model_st_event_ts(p + 9, 10),
+        name, "timestamp %d, counter in P %d", ts, sby_model_st_timestamp(p));
+  check(sby_model_st_timestamp(3) == 0 && sby_model_st_timestamp(4) == 0 &&
+            sby_model_st_timestamp(5) == 1 && sby_model_st_timestamp(st_now) == -1,
+        name, "counter around reset");
+
+  /* the highest ccol, and every group alone */
+  for (int group = 0; group < 8; group++) {
+    st_start(1, 1 << group, 10, 2);
+    st_pulse(~(0x3full << (6 * group)) & ((1ull << 48) - 1));
+    st_idle(20);
+    check(sby_model_st_num_candidates() == 0, name,
+          "group %d alone: masked pulses give a candidate", group);
+    st_pulse(1ull << (6 * group + 5));
+    st_idle(20);
+    check(sby_model_st_num_candidates() == 1, name,
+          "group %d alone: ccol %d gives %d candidates", group, 6 * group + 6,
+          sby_model_st_num_candidates());
+  }
+
+  /* ENABLE clear */
+  st_start(0, 0xff, 10, 2);
+  for (int i = 0; i < 100; i++) st_pulse((uint64_t)rng() & ((1ull << 48) - 1));
+  check(sby_model_st_num_candidates() == 0, name, "candidate with ENABLE clear");
+  check(sby_model_st_errors() == 0, name, "%d model errors",
+        sby_model_st_errors());
+  result(name, before);
+}
+
+static void test_st_dead_edges(void) {
+  const char *name = "st_dead_edges";
+  int before = failed;
+  int deads[3] = {2, 16, 255};
+
+  for (int i = 0; i < 3; i++) {
+    int dead = deads[i];
+    long long pulse, strobe;
+    int tag, ts;
+
+    /* P, P + DEAD refused, P + DEAD + 1 a candidate */
+    st_start(1, 0xff, 300, dead);
+    long long p = st_now + 5;
+    st_run_to(p);
+    st_pulse(1ull << 47);
+    st_run_to(p + dead);
+    st_pulse(1ull << 20);
+    st_pulse(1ull << 3);
+    st_idle(600);
+    check(sby_model_st_num_candidates() == 2, name, "dead %d: %d candidates",
+          dead, sby_model_st_num_candidates());
+    st_state(1, &pulse, &strobe, &tag, &ts);
+    check(pulse == p + dead + 1 && strobe == p + dead + 301 && tag == 1, name,
+          "dead %d: second pulse %lld, strobe %lld, tag %d", dead, pulse - p,
+          strobe - p, tag);
+
+    /* pulses in every cycle of the dead time do not extend it */
+    st_start(1, 0xff, 300, dead);
+    p = st_now + 5;
+    st_run_to(p);
+    for (int k = 0; k <= dead + 1; k++) st_pulse(1);
+    st_idle(600);
+    st_state(1, &pulse, &strobe, &tag, &ts);
+    check(sby_model_st_num_candidates() == 2 && pulse == p + dead + 1, name,
+          "dead %d, pulse in every cycle: %d candidates, second at P + %lld",
+          dead, sby_model_st_num_candidates(), pulse - p);
+  }
+  check(sby_model_st_errors() == 0, name, "%d model errors",
+        sby_model_st_errors());
+  result(name, before);
+}
+
+static void test_st_delay_range(void) {
+  const char *name = "st_delay_range";
+  int before = failed;
+  int delays[2] = {SBY_ST_DELAY_MIN, SBY_ST_DELAY_MAX};
+
+  for (int i = 0; i < 2; i++) {
+    int delay = delays[i];
+    int count = 400;
+    int ok = 1;
+    long long p;
+
+    /* a burst at the dead-time spacing, every candidate due on time */
+    st_start(1, 0xff, delay, 2);
+    p = st_now + 3;
+    st_run_to(p);
+    for (int k = 0; k < count; k++) {
+      st_pulse(1ull << (k % 48));
+      st_idle(2);
+    }
+    st_idle(delay + 5);
+    check(sby_model_st_num_candidates() == count, name, "delay %d: %d candidates",
+          delay, sby_model_st_num_candidates());
+    for (int k = 0; k < count && ok; k++) {
+      long long pulse, strobe;
+      int tag, ts;
+      int state = st_state(k, &pulse, &strobe, &tag, &ts);
+      ok = state == SBY_ST_DUE && pulse == p + 3 * k && strobe == pulse + delay &&
+           tag == (k & 0xff) && ts == sby_model_st_timestamp(pulse);
+      check(ok, name, "delay %d candidate %d: state %d pulse %lld strobe %lld tag %d",
+            delay, k, state, pulse - p, strobe - pulse, tag);
+    }
+  }
+
+  /* stored values */
+  static const int writes[][3] = {
+      {SBY_REG_SELF_TRIG_DELAY, 0, 4},        {SBY_REG_SELF_TRIG_DELAY, 3, 4},
+      {SBY_REG_SELF_TRIG_DELAY, 4, 4},        {SBY_REG_SELF_TRIG_DELAY, 1023, 1023},
+      {SBY_REG_SELF_TRIG_DELAY, 1024, 1023},  {SBY_REG_SELF_TRIG_DELAY, 0xffff, 1023},
+      {SBY_REG_SELF_TRIG_DEAD, 0, 2},         {SBY_REG_SELF_TRIG_DEAD, 1, 2},
+      {SBY_REG_SELF_TRIG_DEAD, 255, 255},     {SBY_REG_SELF_TRIG_DEAD, 256, 255},
+      {SBY_REG_SELF_TRIG_DEAD, 0xffff, 255},  {SBY_REG_SELF_TRIG, 0xffff, 0xff01},
+      {SBY_REG_SELF_TRIG, 0x00fe, 0},         {SBY_REG_TIMESTAMP, 0xfedc, 0xfedc},
+      {SBY_REG_TIMESTAMP, 0x12345, 0x2345},   {0x24, 1, -1},
+  };
+  for (size_t i = 0; i < sizeof(writes) / sizeof(writes[0]); i++) {
+    int got = sby_model_st_stored(writes[i][0], writes[i][1]);
+    check(got == writes[i][2], name, "write %x to %02x stores %x, expected %x",
+          writes[i][1], writes[i][0], got, writes[i][2]);
+  }
+  check(sby_model_st_errors() == 0, name, "%d model errors",
+        sby_model_st_errors());
+  result(name, before);
+}
+
+static void test_st_clearing_write(void) {
+  const char *name = "st_clearing_write";
+  int before = failed;
+  long long pulse, strobe;
+  int tag, ts;
+
+  /* due in W still goes out, the rest pending is dropped */
+  st_start(1, 0xff, 50, 2);
+  long long a = st_now + 10;
+  st_run_to(a);
+  st_pulse(1);
+  st_idle(2);
+  st_pulse(1); /* a + 3, due a + 52 */
+  st_run_to(a + 49);
+  check(st_cycle_in(1, 0, 1, 0, 0) == 0, name, "due in W not sent");
+  st_idle(100);
+  check(st_state(0, &pulse, &strobe, &tag, &ts) == SBY_ST_DUE && tag == 0, name,
+        "first candidate state");
+  check(st_state(1, &pulse, &strobe, &tag, &ts) == SBY_ST_DROPPED && tag == -1,
+        name, "pending candidate survived the write");
+
+  /* due in W + 1 is dropped */
+  st_start(1, 0xff, 50, 2);
+  a = st_now + 10;
+  st_run_to(a);
+  st_pulse(1);
+  st_run_to(a + 48);
+  check(st_cycle_in(1, 0, 1, 0, 0) < 0, name, "due one cycle early");
+  check(st_idle(100) == 0, name, "candidate due in W + 1 sent");
+  check(st_state(0, &pulse, &strobe, &tag, &ts) == SBY_ST_DROPPED, name,
+        "candidate due in W + 1 not dropped");
+
+  /* pulses of W - 1 and W dropped, W + 1 taken inside the old dead time, and
+     the tag counter keeps counting */
+  st_start(1, 0xff, 20, 200);
+  a = st_now + 10;
+  st_run_to(a);
+  st_pulse(1);
+  st_idle(40); /* due, tag 0 */
+  long long w = st_now + 1;
+  st_pulse(1ull << 10);             /* W - 1 */
+  st_cycle_in(1, 1ull << 11, 1, 0, 0); /* W */
+  st_pulse(1ull << 12);             /* W + 1 */
+  st_idle(40);
+  check(sby_model_st_num_candidates() == 2, name, "%d candidates",
+        sby_model_st_num_candidates());
+  st_state(1, &pulse, &strobe, &tag, &ts);
+  check(pulse == w + 1 && strobe == w + 21 && tag == 1, name,
+        "after the write: pulse W + %lld, tag %d", pulse - w, tag);
+
+  /* a write of the same values clears as well */
+  st_start(1, 0xff, 30, 2);
+  st_pulse(1);
+  st_idle(5);
+  st_cycle_in(1, 0, 1, 0, 0);
+  check(st_idle(60) == 0, name, "candidate survived a write of equal values");
+  check(sby_model_st_errors() == 0, name, "%d model errors",
+        sby_model_st_errors());
+  result(name, before);
+}
+
+static void test_st_reset(void) {
+  const char *name = "st_reset";
+  int before = failed;
+  long long pulse, strobe;
+  int tag, ts;
+
+  st_start(1, 0xff, 30, 2);
+  for (int k = 0; k < 5; k++) {
+    st_pulse(1);
+    st_idle(2);
+  }
+  st_idle(30); /* tags 0 to 4 */
+  st_pulse(1); /* pending at the reset */
+  st_idle(3);
+  st_regs = st_reset_regs;
+  st_cycle_in(0, 1, 0, 0, 0);
+  st_cycle_in(0, 1, 0, 0, 0); /* pulse in the last reset cycle */
+  long long first = st_now;
+  st_pulse(0);
+  check(sby_model_st_num_candidates() == 6 &&
+            st_state(5, &pulse, &strobe, &tag, &ts) == SBY_ST_DROPPED,
+        name, "pending candidate survived reset");
+  check(sby_model_st_timestamp(first) == 0 &&
+            sby_model_st_timestamp(first - 1) == 0,
+        name, "counter %d after reset", sby_model_st_timestamp(first));
+
+  /* registers at reset values after reset: ENABLE clear */
+  st_pulse(1);
+  st_idle(200);
+  check(sby_model_st_num_candidates() == 6, name, "candidate with ENABLE reset");
+  st_regs = (st_regs_t){1, 0xff, 30, 2};
+  st_cycle_in(1, 0, 1, 0, 0);
+  long long p = st_now;
+  st_pulse(1);
+  st_idle(40);
+  check(st_state(6, &pulse, &strobe, &tag, &ts) == SBY_ST_DUE && pulse == p &&
+            tag == 0 && ts == (int)(p - first),
+        name, "after reset: pulse %lld tag %d ts %d", pulse - p, tag, ts);
+  check(sby_model_st_errors() == 0, name, "%d model errors",
+        sby_model_st_errors());
+  result(name, before);
+}
+
+static void test_st_tag_wrap(void) {
+  const char *name = "st_tag_wrap";
+  int before = failed;
+  int ok = 1;
+
+  st_start(1, 0xff, 4, 2);
+  for (int k = 0; k < 600; k++) {
+    st_pulse(1ull << 30);
+    st_idle(2);
+  }
+  st_idle(10);
+  check(sby_model_st_num_candidates() == 600, name, "%d candidates",
+        sby_model_st_num_candidates());
+  for (int k = 0; k < 600 && ok; k++) {
+    long long pulse, strobe;
+    int tag, ts;
+    st_state(k, &pulse, &strobe, &tag, &ts);
+    ok = tag == (k & 0xff);
+    check(ok, name, "candidate %d has tag %d", k, tag);
+    ok = ok && sby_model_st_find(tag, ts, k > 0 ? k - 1 : 0) == k;
+    check(ok, name, "candidate %d not found by tag and timestamp", k);
+  }
+  result(name, before);
+}
+
+static void test_st_timestamp(void) {
+  const char *name = "st_timestamp";
+  int before = failed;
+  long long pulse, strobe;
+  int tag, ts;
+
+  st_start(1, 0xff, 10, 2);
+  st_idle(20);
+
+  /* a load with a candidate pending: C(t) + 1 - D, not the count at the pulse */
+  long long p0 = st_now;
+  st_pulse(1);
+  st_idle(2);
+  long long w = st_now;
+  st_cycle_in(1, 0, 0, 1, 65530);
+  check(sby_model_st_timestamp(w) == 65530 && sby_model_st_timestamp(w - 1) ==
+            (int)(w - 1 - 4),
+        name, "load: %d in W", sby_model_st_timestamp(w));
+
+  /* pulses on both sides of the wrap */
+  st_run_to(w + 3);
+  st_pulse(1);   /* count 65533 */
+  st_run_to(w + 8);
+  st_pulse(1);   /* count 2 */
+  st_idle(30);
+  check(sby_model_st_timestamp(w + 5) == 65535 &&
+            sby_model_st_timestamp(w + 6) == 0 &&
+            sby_model_st_timestamp(w + 7) == 1,
+        name, "wrap: %d %d %d", sby_model_st_timestamp(w + 5),
+        sby_model_st_timestamp(w + 6), sby_model_st_timestamp(w + 7));
+  st_state(0, &pulse, &strobe, &tag, &ts);
+  check(pulse == p0 && ts == (int)((65530 + (p0 + 9 - w) + 1 - 10) & 0xffff),
+        name, "candidate pending at the load has ts %d", ts);
+  st_state(1, &pulse, &strobe, &tag, &ts);
+  check(pulse == w + 3 && ts == 65533, name, "before the wrap: ts %d", ts);
+  st_state(2, &pulse, &strobe, &tag, &ts);
+  check(pulse == w + 8 && ts == 2 && tag == 2, name, "after the wrap: ts %d", ts);
+
+  /* command trigger timestamps and a full lap */
+  check(sby_model_st_event_ts(w + 20, 10) == (int)((20 + 1 - 10 + 65530) & 0xffff),
+        name, "event ts %d", sby_model_st_event_ts(w + 20, 10));
+  st_idle(65536);
+  check(sby_model_st_timestamp(st_now - 1) == sby_model_st_timestamp(st_now - 65537),
+        name, "no lap of 65536");
+  check(sby_model_st_errors() == 0, name, "%d model errors",
+        sby_model_st_errors());
+  result(name, before);
+}
+
+/* The plan's register-level unit: port register, dead counter, a ring of
+   1024 bits with its own pointer, the due flop and the tag counter, and the
+   timestamp counter. Run against the predictor on random traffic. */
+static struct {
+  uint64_t port;
+  int dead_count;
+  uint8_t ring[1024];
+  int ptr;
+  int due_flop;
+  int tag;
+  int count;
+} ring_ref;
+
+static int ring_ref_cycle(int rst_n, uint64_t hit_or, const st_regs_t *regs,
+                          int written, int load, int value, int *tag, int *ts) {
+  int count = load ? value : ring_ref.count;
+  int due = rst_n && ring_ref.due_flop;
+  uint64_t mask = 0;
+
+  for (int group = 0; group < 8; group++)
+    if ((regs->groups >> group) & 1) mask |= 0x3full << (6 * group);
+  *tag = ring_ref.tag;
+  *ts = (count + 1 - regs->delay) & 0xffff;
+
+  if (!rst_n) {
+    memset(&ring_ref, 0, sizeof(ring_ref));
+    return 0;
+  }
+  int candidate = !written && regs->enable && (ring_ref.port & mask) &&
+                  ring_ref.dead_count == 0;
+  int read = (ring_ref.ptr + 1) % 1024;
+  ring_ref.due_flop = ring_ref.ring[read];
+  ring_ref.ring[read] = 0;
+  if (candidate) ring_ref.ring[(ring_ref.ptr + regs->delay - 2) % 1024] = 1;
+  ring_ref.dead_count = candidate ? regs->dead
+                                  : ring_ref.dead_count ? ring_ref.dead_count - 1 : 0;
+  if (written) {
+    memset(ring_ref.ring, 0, sizeof(ring_ref.ring));
+    ring_ref.port = 0;
+    ring_ref.dead_count = 0;
+    ring_ref.due_flop = 0;
+  } else {
+    ring_ref.port = hit_or;
+  }
+  if (due) ring_ref.tag = (ring_ref.tag + 1) & 0xff;
+  ring_ref.ptr = (ring_ref.ptr + 1) % 1024;
+  ring_ref.count = (count + 1) & 0xffff;
+  return due;
+}
+
+static void test_st_ring_reference(void) {
+  const char *name = "st_ring_reference";
+  int before = failed;
+  int dues = 0, drops = 0, writes = 0, resets = 0, loads = 0;
+  int reset_left = 3;
+  int density = 8;
+
+  sby_model_st_init();
+  memset(&ring_ref, 0, sizeof(ring_ref));
+  st_regs = st_reset_regs;
+  st_now = 1000;
+  for (int t = 0; t < 1500000 && failed - before < 10; t++) {
+    int rst_n = 1, written = 0, load = 0, value = 0;
+    uint64_t hit_or = 0;
+    int ref_tag, ref_ts;
+
+    if (reset_left > 0) {
+      rst_n = 0;
+      reset_left--;
+      st_regs = st_reset_regs;
+    } else if (rng_below(200000) == 0) {
+      reset_left = 1 + rng_below(3);
+      rst_n = 0;
+      reset_left--;
+      st_regs = st_reset_regs;
+      resets++;
+    } else if (rng_below(3000) == 0) {
+      int choice = rng_below(4);
+      written = 1;
+      writes++;
+      if (choice == 0) st_regs.enable = rng_below(8) != 0;
+      if (choice == 1) st_regs.groups = (int)(rng() & 0xff);
+      if (choice == 2)
+        st_regs.delay = sby_model_st_stored(SBY_REG_SELF_TRIG_DELAY,
+                                            rng_below(3) ? rng_below(1100) : 0xffff);
+      if (choice == 3)
+        st_regs.dead = sby_model_st_stored(SBY_REG_SELF_TRIG_DEAD, rng_below(300));
+      density = 2 + rng_below(100);
+    } else if (rng_below(20000) == 0) {
+      load = 1;
+      value = rng_below(65536);
+      loads++;
+    }
+    if (rng_below(density) == 0) hit_or = rng() & rng() & ((1ull << 48) - 1);
+
+    int expect_count = load ? value : ring_ref.count;
+    int ref_due = ring_ref_cycle(rst_n, hit_or, &st_regs, written, load, value,
+                                 &ref_tag, &ref_ts);
+    int due = st_cycle_in(rst_n, hit_or, written, load, value);
+    int ts_now = sby_model_st_timestamp(st_now - 1);
+    check(ts_now == expect_count, name, "cycle %lld: counter %d, reference %d",
+          st_now - 1, ts_now, expect_count);
+    check((due >= 0) == ref_due, name, "cycle %lld: due %d, reference %d",
+          st_now - 1, due >= 0, ref_due);
+    if (due >= 0 && ref_due) {
+      long long pulse, strobe;
+      int tag, ts;
+      st_state(due, &pulse, &strobe, &tag, &ts);
+      check(tag == ref_tag && ts == ref_ts && strobe == st_now, name,
+            "cycle %lld: tag %d ts %d strobe %lld, reference %d %d", st_now - 1,
+            tag, ts, strobe, ref_tag, ref_ts);
+      dues++;
+    }
+  }
+  for (int k = 0; k < sby_model_st_num_candidates(); k++) {
+    long long pulse, strobe;
+    int tag, ts;
+    drops += st_state(k, &pulse, &strobe, &tag, &ts) == SBY_ST_DROPPED;
+  }
+  check(sby_model_st_errors() == 0, name, "%d model errors",
+        sby_model_st_errors());
+  check(dues > 5000 && drops > 50 && writes > 100 && resets > 0 && loads > 10,
+        name, "corners not reached: %d due, %d dropped, %d writes, %d resets, %d loads",
+        dues, drops, writes, resets, loads);
+  printf("  %d due, %d dropped, %d writes, %d resets, %d loads\n", dues, drops,
+         writes, resets, loads);
+  result(name, before);
+}
+
+static void test_st_model_checks(void) {
+  const char *name = "st_model_checks";
+  int before = failed;
+  long long pulse, strobe;
+  int tag, ts;
+
+  /* a gap is idle cycles */
+  st_start(1, 0xff, 10, 2);
+  long long p = st_now;
+  st_pulse(1);
+  st_now += 30;
+  st_pulse(0);
+  check(sby_model_st_num_candidates() == 1 &&
+            st_state(0, &pulse, &strobe, &tag, &ts) == SBY_ST_DUE && pulse == p,
+        name, "gap lost the candidate");
+  check(sby_model_st_timestamp(st_now - 1) == sby_model_st_timestamp(p) + 31,
+        name, "gap not counted");
+  check(sby_model_st_errors() == 0, name, "gap counted as an error");
+
+  /* a repeated cycle, values out of range, a delay change with no write */
+  st_now--;
+  st_pulse(0);
+  check(sby_model_st_errors() == 1, name, "repeated cycle taken");
+  st_regs.delay = 3;
+  st_pulse(0);
+  check(sby_model_st_errors() == 2, name, "delay 3 taken");
+  st_regs.delay = 10;
+  st_pulse(0);
+  st_pulse(1);
+  st_idle(2);
+  st_regs.delay = 11;
+  st_pulse(0);
+  check(sby_model_st_errors() == 3, name, "delay change without a write taken");
+  result(name, before);
+}
+
 int main(void) {
   test_reference_example();
   test_all_hitmaps();
@@ -1365,6 +2099,19 @@ int main(void) {
   test_hist_window_edges();
   test_hist_random();
   test_dec_parsed();
+  test_ts_stream();
+  test_ts_boundary();
+  test_ts_random_round_trip();
+  test_ts_decoder();
+  test_st_single();
+  test_st_dead_edges();
+  test_st_delay_range();
+  test_st_clearing_write();
+  test_st_reset();
+  test_st_tag_wrap();
+  test_st_timestamp();
+  test_st_ring_reference();
+  test_st_model_checks();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

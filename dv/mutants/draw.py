@@ -49,6 +49,9 @@ def candidate(line):
     for old, new in OPERATORS:
         if old == "<=" and "<=" in code and re.search(r"\w+\s*<=", code) and "if" not in code:
             continue  # a nonblocking assignment, not a comparison
+        # "+ 1" in "+ 1'b1" would give "+ 2'b1", the same value
+        if old in ("+ 1", "- 1") and not re.search(re.escape(old) + r"(?!['\w])", code):
+            continue
         if old in code:
             return old, new
     return None

@@ -69,6 +69,10 @@ module sby_tb_cover
     CLAMP_HIST_CTRL_EXTRA_BITS,
     CLAMP_HIST_FIRST_HIGH,
     CLAMP_HIST_ADDR_HIGH,
+    CLAMP_ST_DELAY_LOW,
+    CLAMP_ST_DELAY_HIGH,
+    CLAMP_ST_DEAD_LOW,
+    CLAMP_ST_DEAD_HIGH,
     CLAMP_NONE
   } clamp_e;
 
@@ -179,7 +183,11 @@ module sby_tb_cover
       bins hist_status = {sby_pkg::REG_HIST_STATUS};
       bins hist_regions = {sby_pkg::REG_HIST_REGIONS};
       bins chip_id_code = {ADDR_CHIP_ID_CODE};
-      bins unmapped = {'h0A, 'h0F, 'h1B, 'h1E, ['h20 : 'hFF]};
+      bins self_trig = {sby_pkg::REG_SELF_TRIG};
+      bins self_trig_delay = {sby_pkg::REG_SELF_TRIG_DELAY};
+      bins self_trig_dead = {sby_pkg::REG_SELF_TRIG_DEAD};
+      bins timestamp = {sby_pkg::REG_TIMESTAMP};
+      bins unmapped = {'h0A, 'h0F, 'h1B, 'h1E, ['h24 : 'hFF]};
     }
     written: coverpoint address iff (write) {
       bins format = {ADDR_FORMAT};
@@ -207,7 +215,11 @@ module sby_tb_cover
       bins hist_regions = {sby_pkg::REG_HIST_REGIONS};
       bins read_only = {ADDR_IN_FLIGHT, ADDR_CHIP_STATUS, ADDR_CHIP_ID_CODE};
       bins hist_read_only = {sby_pkg::REG_HIST_DATA, sby_pkg::REG_HIST_STATUS};
-      bins unmapped = {'h0A, 'h0F, 'h1B, 'h1E, ['h20 : 'hFF]};
+      bins self_trig = {sby_pkg::REG_SELF_TRIG};
+      bins self_trig_delay = {sby_pkg::REG_SELF_TRIG_DELAY};
+      bins self_trig_dead = {sby_pkg::REG_SELF_TRIG_DEAD};
+      bins timestamp = {sby_pkg::REG_TIMESTAMP};
+      bins unmapped = {'h0A, 'h0F, 'h1B, 'h1E, ['h24 : 'hFF]};
     }
   endgroup
 
@@ -225,6 +237,10 @@ module sby_tb_cover
       bins hist_ctrl_extra_bits = {CLAMP_HIST_CTRL_EXTRA_BITS};
       bins hist_first_high = {CLAMP_HIST_FIRST_HIGH};
       bins hist_addr_high = {CLAMP_HIST_ADDR_HIGH};
+      bins self_trig_delay_low = {CLAMP_ST_DELAY_LOW};
+      bins self_trig_delay_high = {CLAMP_ST_DELAY_HIGH};
+      bins self_trig_dead_low = {CLAMP_ST_DEAD_LOW};
+      bins self_trig_dead_high = {CLAMP_ST_DEAD_HIGH};
     }
   endgroup
 
@@ -752,6 +768,14 @@ module sby_tb_cover
       sby_pkg::REG_HIST_CTRL: if (data > 3) return CLAMP_HIST_CTRL_EXTRA_BITS;
       sby_pkg::REG_HIST_FIRST: if (data > sby_pkg::HIST_FIRST_MAX) return CLAMP_HIST_FIRST_HIGH;
       sby_pkg::REG_HIST_ADDR: if (data >= HIST_COUNTERS) return CLAMP_HIST_ADDR_HIGH;
+      sby_pkg::REG_SELF_TRIG_DELAY: begin
+        if (data < sby_pkg::ST_DELAY_MIN) return CLAMP_ST_DELAY_LOW;
+        if (data > sby_pkg::ST_DELAY_MAX) return CLAMP_ST_DELAY_HIGH;
+      end
+      sby_pkg::REG_SELF_TRIG_DEAD: begin
+        if (data < sby_pkg::ST_DEAD_MIN) return CLAMP_ST_DEAD_LOW;
+        if (data > sby_pkg::ST_DEAD_MAX) return CLAMP_ST_DEAD_HIGH;
+      end
       default: ;
     endcase
     return CLAMP_NONE;
@@ -781,6 +805,7 @@ module sby_tb_cover
         register_access.sample(1'b1, address);
         link_write(address, data);
         hist_write(address, data);
+        st_write(address, data);
         if (clamp_of(address, data) != CLAMP_NONE) register_clamps.sample(clamp_of(address, data));
       end
       default: ;
@@ -1183,12 +1208,210 @@ module sby_tb_cover
     monitor_columns();
     monitor_link();
     monitor_lanes();
+    monitor_self_trigger();
     monitor_trigger();
     monitor_command();
     monitor_reset();
     monitor_transactions();
     now++;
   end
+
+  // SELF-TRIGGERED MODE
+  // A self-trigger's strobe is o_mat_trig with no trigger command due in
+  // that cycle. Candidates, with their pulse and strobe cycles, come from
+  // the C predictor, which the scoreboard steps in every cycle. A write is
+  // held from two cycles after its last symbol (W), and a pulse is a cycle
+  // in which an unmasked i_hit_or bit is high. A candidate is pending from
+  // its pulse to its strobe unless a clearing write came after its pulse.
+  typedef enum int {
+    ST_PULSE_BEFORE_WRITE,
+    ST_PULSE_IN_WRITE,
+    ST_STROBE_WITH_CLEAR,
+    ST_STROBE_IN_DRAIN,
+    ST_LOAD_WITH_STROBE,
+    ST_LOAD_WITH_PENDING,
+    ST_DELAY_WRITE_PENDING,
+    ST_STROBE_IN_LINK_TEST,
+    ST_FORMAT_TS_BACKLOG,
+    ST_COMMAND_WITH_DUE,
+    ST_TWO_REFUSED,
+    ST_NEXT_AT_DEAD_EDGE,
+    ST_PULSE_AT_DEAD_END,
+    ST_DELAY_MIN,
+    ST_DELAY_MAX
+  } st_case_e;
+
+  covergroup st_cases_cg with function sample (st_case_e kind);
+    kind: coverpoint kind {
+      bins pulse_before_write = {ST_PULSE_BEFORE_WRITE};
+      bins pulse_in_write = {ST_PULSE_IN_WRITE};
+      bins strobe_with_clear = {ST_STROBE_WITH_CLEAR};
+      bins strobe_in_drain = {ST_STROBE_IN_DRAIN};
+      bins load_with_strobe = {ST_LOAD_WITH_STROBE};
+      bins load_with_pending = {ST_LOAD_WITH_PENDING};
+      bins delay_write_pending = {ST_DELAY_WRITE_PENDING};
+      bins strobe_in_link_test = {ST_STROBE_IN_LINK_TEST};
+      bins format_ts_backlog = {ST_FORMAT_TS_BACKLOG};
+      bins command_with_due = {ST_COMMAND_WITH_DUE};
+      bins two_refused = {ST_TWO_REFUSED};
+      bins next_at_dead_edge = {ST_NEXT_AT_DEAD_EDGE};
+      bins pulse_at_dead_end = {ST_PULSE_AT_DEAD_END};
+      bins delay_min = {ST_DELAY_MIN};
+      bins delay_max = {ST_DELAY_MAX};
+    }
+  endgroup
+
+  st_cases_cg st_cases = new();
+
+  localparam longint ST_PULSE_HISTORY = 2100;  // cycles of pulses kept, past the largest delay
+
+  typedef struct {
+    longint pulse;
+    longint strobe;
+    int dead;  // SELF_TRIG_DEAD of its candidate cycle
+  } st_candidate_t;
+
+  longint st_trig_held[$];  // SELF_TRIG writes
+  longint st_delay_held[$];  // SELF_TRIG_DELAY writes
+  longint st_dead_held[$];  // SELF_TRIG_DEAD writes
+  longint st_load_held[$];  // TIMESTAMP writes
+  longint st_last_clearing = -1;  // W of the last clearing write
+  int st_dead_value[$];
+  int st_dead = sby_pkg::RST_SELF_TRIG_DEAD;
+  logic [COLUMN_GROUPS-1:0] st_groups_value[$];
+  logic [COLUMN_GROUPS-1:0] st_groups = '1;
+  bit st_format_ts = 1'b0;
+  int st_clear_backlog = 0;  // accepted triggers at the last o_mat_clear
+  int st_model_seen = 0;  // C predictor candidates taken
+  st_candidate_t st_window[$];  // candidates whose strobe can still come, and the one before
+  bit st_pulse_cycle[longint];
+
+  function automatic void st_write(int address, int data);
+    case (address)
+      int'(sby_pkg::REG_SELF_TRIG): begin
+        st_trig_held.push_back(now + 2);
+        st_groups_value.push_back(data[sby_pkg::SELF_TRIG_GROUPS_LSB+:COLUMN_GROUPS]);
+      end
+      int'(sby_pkg::REG_SELF_TRIG_DELAY): st_delay_held.push_back(now + 2);
+      int'(sby_pkg::REG_SELF_TRIG_DEAD): begin
+        st_dead_held.push_back(now + 2);
+        st_dead_value.push_back((data < sby_pkg::ST_DEAD_MIN) ? sby_pkg::ST_DEAD_MIN :
+                                (data > sby_pkg::ST_DEAD_MAX) ? sby_pkg::ST_DEAD_MAX : data);
+      end
+      int'(sby_pkg::REG_TIMESTAMP): st_load_held.push_back(now + 2);
+      ADDR_FORMAT: begin
+        if (data[sby_pkg::FORMAT_TIMESTAMP_BIT] != st_format_ts && outstanding() >= BACKLOG_MIN)
+          st_cases.sample(ST_FORMAT_TS_BACKLOG);
+        st_format_ts = data[sby_pkg::FORMAT_TIMESTAMP_BIT];
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Drops the writes held before this cycle and tells whether one is held from it
+  function automatic bit st_held_now(ref longint held[$]);
+    while (held.size() > 0 && held[0] < now) void'(held.pop_front());
+    return held.size() > 0 && held[0] == now;
+  endfunction
+
+  function automatic bit st_pending();
+    foreach (st_window[i])
+      if (st_window[i].pulse < now && st_window[i].strobe > now &&
+          st_window[i].pulse >= st_last_clearing)
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic bit st_due_now();
+    foreach (st_window[i])
+      if (st_window[i].strobe == now && st_window[i].pulse >= st_last_clearing) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit st_pulse_now();
+    for (int g = 0; g < COLUMN_GROUPS; g++)
+      if (st_groups[g] && tb_top.hit_or[g*GROUP_CCOLS+:GROUP_CCOLS] != 0) return 1;
+    return 0;
+  endfunction
+
+  // New candidates of the C predictor, against the one before them
+  function automatic void st_new_candidates();
+    st_candidate_t candidate;
+    st_candidate_t previous;
+    int tag;
+    int ts;
+    if (sby_st_num_candidates() < st_model_seen) st_model_seen = 0;
+    for (; st_model_seen < sby_st_num_candidates(); st_model_seen++) begin
+      void'(sby_st_get_candidate(st_model_seen, candidate.pulse, candidate.strobe, tag, ts));
+      candidate.dead = st_dead;
+      if (candidate.strobe - candidate.pulse == sby_pkg::ST_DELAY_MIN) st_cases.sample(ST_DELAY_MIN);
+      if (candidate.strobe - candidate.pulse == sby_pkg::ST_DELAY_MAX) st_cases.sample(ST_DELAY_MAX);
+      if (st_window.size() > 0) begin
+        previous = st_window[$];
+        if (candidate.pulse - previous.pulse == longint'(previous.dead) + 1)
+          st_cases.sample(ST_NEXT_AT_DEAD_EDGE);
+        if (st_pulse_cycle.exists(previous.pulse + longint'(previous.dead)) &&
+            previous.pulse + longint'(previous.dead) < candidate.pulse)
+          st_cases.sample(ST_PULSE_AT_DEAD_END);
+      end
+      st_window.push_back(candidate);
+    end
+    while (st_window.size() > 1 && st_window[0].strobe < now) void'(st_window.pop_front());
+  endfunction
+
+  function automatic void monitor_self_trigger();
+    bit command_now = 1'b0;
+    bit self_strobe;
+    if (!i_rst_n) begin
+      st_trig_held.delete();
+      st_delay_held.delete();
+      st_dead_held.delete();
+      st_load_held.delete();
+      st_dead_value.delete();
+      st_groups_value.delete();
+      st_dead = sby_pkg::RST_SELF_TRIG_DEAD;
+      st_groups = '1;
+      st_format_ts = 1'b0;
+      st_clear_backlog = 0;
+      st_last_clearing = now;
+      st_window.delete();
+      st_pulse_cycle.delete();
+      return;
+    end
+    if (st_held_now(st_dead_held)) begin
+      st_dead = st_dead_value[$];
+      st_last_clearing = now;
+    end
+    if (st_pulse_now()) st_pulse_cycle[now] = 1'b1;
+    if (st_pulse_cycle.exists(now - ST_PULSE_HISTORY)) st_pulse_cycle.delete(now - ST_PULSE_HISTORY);
+    st_new_candidates();
+
+    foreach (trigger_due[i]) if (trigger_due[i] == now) command_now = 1'b1;
+    self_strobe = i_mat_trig && !command_now;
+    if (st_held_now(st_load_held)) begin
+      if (i_mat_trig) st_cases.sample(ST_LOAD_WITH_STROBE);
+      if (st_pending()) st_cases.sample(ST_LOAD_WITH_PENDING);
+    end
+    if (st_held_now(st_delay_held)) begin
+      if (st_pending()) st_cases.sample(ST_DELAY_WRITE_PENDING);
+      st_last_clearing = now;
+    end
+    if (st_held_now(st_trig_held)) begin
+      if (st_pulse_cycle.exists(now - 1)) st_cases.sample(ST_PULSE_BEFORE_WRITE);
+      if (st_pulse_cycle.exists(now)) st_cases.sample(ST_PULSE_IN_WRITE);
+      st_groups = st_groups_value[$];
+      st_last_clearing = now;
+    end
+    if (self_strobe && i_mat_clear) st_cases.sample(ST_STROBE_WITH_CLEAR);
+    if (self_strobe && !i_mat_clear && sby_dec_num_events() < st_clear_backlog)
+      st_cases.sample(ST_STROBE_IN_DRAIN);
+    if (self_strobe && link_code != 0) st_cases.sample(ST_STROBE_IN_LINK_TEST);
+    if (command_now && st_due_now()) begin
+      if (i_mat_trig) st_cases.sample(ST_COMMAND_WITH_DUE);
+      else st_cases.sample(ST_TWO_REFUSED);
+    end
+    if (i_mat_clear) st_clear_backlog = sb.accepted.size();
+  endfunction
 
   // The last stream is decoded when the test ends, after the last clock edge
   final monitor_transactions();

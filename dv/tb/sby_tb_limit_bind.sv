@@ -13,6 +13,7 @@ bind sby_event_limit fv_limit_check u_limit_check (
     .i_hit_limit  (i_hit_limit),
     .o_ready      (o_ready),
     .i_tag_rd_tag (i_tag_rd_tag),
+    .i_tag_rd_ts  (i_tag_rd_ts),
     .o_valid      (o_valid),
     .o_beat       (o_beat),
     .o_seg_last   (o_seg_last),

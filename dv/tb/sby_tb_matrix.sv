@@ -2,6 +2,7 @@
 module sby_tb_matrix (
     input  logic              i_clk,
     input  logic              i_smp,
+    input  logic              i_rst_n,
     input  logic              i_mat_trig,
     input  logic [ 6:0]       i_mat_trig_itag,
     input  logic              i_mat_clear,
@@ -19,7 +20,8 @@ module sby_tb_matrix (
     output logic [47:0][ 7:0] o_col_beat_qrow,
     output logic [47:0][15:0] o_col_beat_hitmap,
     output logic [47:0][63:0] o_col_beat_tot,
-    output logic [47:0]       o_col_beat_last
+    output logic [47:0]       o_col_beat_last,
+    output logic [47:0]       o_hit_or
 );
   import sby_tb_pkg::*;
 
@@ -58,6 +60,19 @@ module sby_tb_matrix (
   int calib_tot_high = 15;
   sby_tb_rng calib_rng = new(97);
 
+  // SELF-TRIGGERED MODE, SET BY THE TESTS
+  // Every strobe marks the hits of cycle T - st_latency. The hits stay in
+  // the latency buffer whether or not a strobe takes them.
+  bit st_on = 0;
+  int st_latency = 128;
+  sby_tb_hit_set st_hits[longint];  // by the cycle of their pulses
+  bit [47:0] st_pulses[longint];
+  sby_tb_hit_set st_empty = new();
+  longint st_pulse_cycles = 0;  // cycles with at least one pulse
+  real st_hit_rate = 0.0;  // chance that a cycle gets random clusters
+  real st_occupancy = 1e-4;  // hit pixels per pixel in such a cycle
+  sby_tb_rng st_rng = new(211);
+
   initial begin
     o_col_stat_valid = '0;
     o_col_stat_hits = '0;
@@ -68,6 +83,7 @@ module sby_tb_matrix (
     o_col_beat_hitmap = '0;
     o_col_beat_tot = '0;
     o_col_beat_last = '0;
+    o_hit_or = '0;
     foreach (hold_until[c]) hold_until[c] = 0;
     foreach (beat_cycle[c]) beat_cycle[c] = -1;
     foreach (probe_cycle[c]) probe_cycle[c] = -1;
@@ -297,6 +313,35 @@ module sby_tb_matrix (
     o_col_beat_last   <= beat_last;
   end
 
+  // HIT-OR PULSES
+  always @(negedge i_clk) begin
+    bit [47:0] pulses;
+    longint oldest;
+    sby_tb_hit_set hits;
+    pulses = '0;
+    if (st_hit_rate > 0.0 && st_rng.uniform() < st_hit_rate) begin
+      hits = sb.gen.random_hits(st_occupancy);
+      if (hits.num_hits() > 0) begin
+        if (!st_hits.exists(cycle)) st_hits[cycle] = new();
+        foreach (hits.tot_of_pixel[p]) st_hits[cycle].tot_of_pixel[p] = hits.tot_of_pixel[p];
+      end
+    end
+    if (st_hits.exists(cycle)) begin
+      hits = st_hits[cycle];
+      foreach (hits.tot_of_pixel[p]) pulses[(p%MATRIX_COLS)/8] = 1'b1;
+    end
+    if (pulses != 0) begin
+      st_pulses[cycle] = pulses;
+      st_pulse_cycles++;
+      last_activity = cycle;
+    end
+    o_hit_or <= pulses;
+
+    // Nothing older than the longest delay can be marked
+    while (st_hits.first(oldest) && oldest < cycle - 2048) st_hits.delete(oldest);
+    while (st_pulses.first(oldest) && oldest < cycle - 2048) st_pulses.delete(oldest);
+  end
+
   // REQUESTS FROM THE BLOCK
   always @(posedge i_smp) begin
     sby_tb_trigger trig;
@@ -308,10 +353,25 @@ module sby_tb_matrix (
     longint due;
     longint timeout;
     int directed;
+    longint marked;
+    sby_tb_hit_set latency_hits;
+
+    // Self-trigger prediction
+    sb.st_cycle(cycle, o_hit_or, !i_rst_n);
 
     // Trigger strobe
     directed = sb.gen.directed.size();
-    trig = sb.trigger_slot(cycle, i_mat_trig, int'(i_mat_trig_itag));
+    marked = cycle - longint'(st_latency);
+    latency_hits = null;
+    if (st_on) latency_hits = st_hits.exists(marked) ? st_hits[marked] : st_empty;
+    trig = sb.trigger_slot(cycle, i_mat_trig, int'(i_mat_trig_itag), latency_hits);
+    if (trig != null && st_on && sb.last_slot_self &&
+        (!st_pulses.exists(marked) || (st_pulses[marked] & sb.enabled_columns(marked + 1)) == 0))
+      tb_fail($sformatf(
+              "self-trigger strobe in cycle %0d marks cycle %0d, which had no pulse in an enabled group",
+              cycle,
+              marked
+              ));
     if (trig != null && calib_on && sb.gen.directed.size() == directed) calibration_regions(trig);
     if (trig != null) begin
       itagl = trig.itagl;

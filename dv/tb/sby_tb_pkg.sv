@@ -63,6 +63,62 @@ package sby_tb_pkg;
     output int hitmap,
     output bit [63:0] tot
   );
+  import "DPI-C" function void sby_enc_stream_begin_ts(
+    input int tree,
+    input int tot_en,
+    input int chipid_en,
+    input int chip_id,
+    input int hit_limit,
+    input int ts_en
+  );
+  import "DPI-C" function void sby_enc_event_begin_ts(
+    input int tag,
+    input int ts
+  );
+  import "DPI-C" function void sby_dec_format_ts(
+    input int tree,
+    input int tot_en,
+    input int chipid_en,
+    input int ts_en
+  );
+  import "DPI-C" function int sby_dec_get_event_ts(input int ev);
+  import "DPI-C" function int sby_dec_stream_ts_en(input int s);
+  import "DPI-C" function void sby_st_init();
+  import "DPI-C" function int sby_st_step(
+    input longint cycle,
+    input int rst_n,
+    input longint hit_or,
+    input int enable,
+    input int groups,
+    input int delay,
+    input int dead,
+    input int st_written,
+    input int ts_load,
+    input int ts_value
+  );
+  import "DPI-C" function int sby_st_num_candidates();
+  import "DPI-C" function int sby_st_get_candidate(
+    input int index,
+    output longint pulse,
+    output longint strobe,
+    output int tag,
+    output int ts
+  );
+  import "DPI-C" function int sby_st_find(
+    input int tag,
+    input int ts,
+    input int from
+  );
+  import "DPI-C" function int sby_st_timestamp(input longint cycle);
+  import "DPI-C" function int sby_st_event_ts(
+    input longint cycle,
+    input int delay
+  );
+  import "DPI-C" function int sby_st_stored(
+    input int addr,
+    input int data
+  );
+  import "DPI-C" function int sby_st_errors();
   import "DPI-C" function void sby_hist_clear();
   import "DPI-C" function void sby_hist_reset();
   import "DPI-C" function int sby_hist_set_first(input int first);
@@ -151,6 +207,10 @@ package sby_tb_pkg;
   localparam int ADDR_HIST_STATUS = 'h1C;
   localparam int ADDR_HIST_REGIONS = 'h1D;
   localparam int ADDR_CHIP_ID_CODE = 'h1F;
+  localparam int ADDR_SELF_TRIG = 'h20;
+  localparam int ADDR_SELF_TRIG_DELAY = 'h21;
+  localparam int ADDR_SELF_TRIG_DEAD = 'h22;
+  localparam int ADDR_TIMESTAMP = 'h23;
 
   localparam int BLOCK_IDLE = 'h01;
   localparam int BLOCK_READBACK = 'h02;
@@ -169,6 +229,17 @@ package sby_tb_pkg;
   localparam int HIST_BUSY = 'h1;  // HIST_STATUS
   localparam int HIST_SATURATED = 'h2;  // HIST_STATUS
 
+  // SELF-TRIGGERED MODE
+  localparam int FORMAT_TIMESTAMP = 'h20;  // FORMAT bit 5, format marker bit 7
+  localparam int SELF_TRIG_ENABLE = 'h1;
+  localparam int SELF_TRIG_GROUPS_LSB = 8;
+  localparam int ST_DELAY_MIN = 4;
+  localparam int ST_DELAY_MAX = 1023;
+  localparam int ST_DEAD_MIN = 2;
+  localparam int ST_DEAD_MAX = 255;
+  localparam int TS_MODULUS = 65536;
+  localparam int TS_EXTEND_BOUND = 32768;  // pulse to lane, for a receiver to extend the timestamp
+
   // TYPES
   typedef struct {
     int ccol;
@@ -179,6 +250,7 @@ package sby_tb_pkg;
 
   // Same bit order as the format marker
   typedef struct packed {
+    bit ts_en;
     bit [1:0] lane_code;
     bit [1:0] chip_id;
     bit chipid_en;
@@ -186,7 +258,7 @@ package sby_tb_pkg;
     bit tree;
   } sby_tb_format_t;
 
-  localparam sby_tb_format_t RESET_FORMAT = 7'b00_00_0_1_0;
+  localparam sby_tb_format_t RESET_FORMAT = 8'b0_00_00_0_1_0;
 
   typedef enum int {
     STALL_NONE,
@@ -320,14 +392,15 @@ package sby_tb_pkg;
 
   function automatic string fmt_str(sby_tb_format_t fmt);
     return $sformatf(
-        "tree=%0d tot=%0d chipid_en=%0d chip_id=%0d lanes=%0d",
+        "tree=%0d tot=%0d chipid_en=%0d chip_id=%0d lanes=%0d ts=%0d",
         fmt.tree,
         fmt.tot_en,
         fmt.chipid_en,
         fmt.chip_id,
         lanes_of_code(
             fmt.lane_code
-        )
+        ),
+        fmt.ts_en
     );
   endfunction
 

@@ -45,7 +45,7 @@ class sby_tb_reassembler;
             tb_fail($sformatf("lane %0d read-back block %016h has stray bits", lane, data));
         end
         BLOCK_FORMAT: begin
-          if (data[55:7] != '0)
+          if (data[55:8] != '0)
             tb_fail($sformatf("lane %0d format marker %016h has stray bits", lane, data));
         end
         default: tb_fail($sformatf("lane %0d control block of unknown type %016h", lane, data));
@@ -104,7 +104,7 @@ class sby_tb_reassembler;
   // A set that keeps the format closes a link test, every other one changes it
   function void restart_deal();
     bit [65:0] entry = lane_queue[0][0];
-    sby_tb_format_t new_fmt = entry[6:0];
+    sby_tb_format_t new_fmt = entry[7:0];
     for (int l = 0; l < active_lanes; l++)
     if (lane_queue[l][0][64:0] != entry[64:0])
       tb_fail($sformatf(
@@ -145,7 +145,7 @@ class sby_tb_reassembler;
   function void drop_outside_markers();
     for (int l = active_lanes; l < LANE_PORTS; l++)
     while (lane_queue[l].size() > 0 && lane_queue[l][0][65] &&
-           sby_tb_format_t'(lane_queue[l][0][6:0]) == fmt)
+           sby_tb_format_t'(lane_queue[l][0][7:0]) == fmt)
     void'(lane_queue[l].pop_front());
   endfunction
 

@@ -64,12 +64,58 @@ class sby_tb_scoreboard;
   longint blocks_checked;
   longint truncated_events;
 
+  // SELF-TRIGGERED MODE
+  typedef struct {
+    longint pulse;  // cycle of the pulse on i_hit_or
+    longint strobe;  // P + D, o_mat_trig if accepted, decided in the cycle before
+    int tag;
+    int ts;
+    int outcome;  // -1 not yet decided, 1 accepted, 0 refused
+    int index;  // accepted-trigger number
+    int model_index;  // the C predictor's number for it
+  } st_candidate_t;
+
+  st_candidate_t st_candidates[$];
+  int st_next;  // first candidate not yet decided
+  int st_accepted_count;
+  int st_refused_count;
+  int cmd_refused_count;  // trigger commands refused by the mode or by a due self-trigger
+  int st_found_count;  // events found again by tag and timestamp
+  sby_tb_region_t st_refused_regions[$];  // injected hits of the refused cycles
+  int st_refused_owner[$];  // candidate of each of those regions
+  bit last_slot_self;  // the strobe of the last slot was a self-trigger
+  longint st_write_cycles[$];  // first cycle of every SELF_TRIG, SELF_TRIG_DELAY or SELF_TRIG_DEAD write
+
+  // Reference predictor state, from the cycle rules of the mode
+  bit [MATRIX_CCOLS-1:0] st_port;
+  longint st_dead_until;  // last pulse cycle that the dead time blocks
+  longint st_pending_pulse[$];
+  longint st_pending_decision[$];
+  int st_tag;
+  bit st_model_started;
+  int st_model_base;  // first C candidate of the epoch
+
+  // Timestamp counter model: from cycle ts_from[i] it counts on from ts_value[i]
+  longint epoch_start;
+  longint ts_from[$];
+  int ts_value[$];
+
+  // Per accepted trigger
+  int event_ts[$];
+  longint event_pulse[$];  // pulse cycle, or the crossing a command trigger selects
+  bit event_self[$];
+  longint event_lane[int];  // cycle of the block that holds the event's last region
+  int lane_parsed;  // decoded regions already given a block cycle
+  longint pulse_to_lane_max;  // over every epoch
+  string pulse_to_lane_where;
+
   // TRUNCATED EVENTS IN CHECK ORDER, KEPT ACROSS EPOCHS FOR THE COVER
   sby_tb_trigger checked_truncated[$];
   bit checked_after_tag[$];
 
   function new();
     gen = new();
+    pulse_to_lane_max = -1;
     reset_epoch();
   endfunction
 
@@ -99,6 +145,9 @@ class sby_tb_scoreboard;
     shadow[ADDR_LINK_WORD] = 0;
     shadow[ADDR_HIST_CTRL] = 0;
     shadow[ADDR_HIST_FIRST] = 0;
+    shadow[ADDR_SELF_TRIG] = 'hFF00;
+    shadow[ADDR_SELF_TRIG_DELAY] = 128;
+    shadow[ADDR_SELF_TRIG_DEAD] = 16;
     value_from.delete();
     value_held.delete();
     foreach (shadow[addr]) begin
@@ -114,11 +163,43 @@ class sby_tb_scoreboard;
     sby_hist_reset();
     sby_dec_reset();
     set_format(RESET_FORMAT);
+    st_reset();
+  endfunction
+
+  function void st_reset();
+    st_candidates.delete();
+    st_next = 0;
+    st_accepted_count = 0;
+    st_refused_count = 0;
+    cmd_refused_count = 0;
+    st_found_count = 0;
+    st_refused_regions.delete();
+    st_refused_owner.delete();
+    st_write_cycles.delete();
+    st_port = '0;
+    st_dead_until = -1_000_000;
+    st_pending_pulse.delete();
+    st_pending_decision.delete();
+    st_tag = 0;
+    epoch_start = cycle;
+    ts_from = '{cycle};
+    ts_value = '{0};
+    event_ts.delete();
+    event_pulse.delete();
+    event_self.delete();
+    event_lane.delete();
+    lane_parsed = 0;
+    st_model_base = st_model_started ? sby_st_num_candidates() : 0;
   endfunction
 
   function void set_format(sby_tb_format_t fmt);
     dec_format = fmt;
-    sby_dec_format(int'(fmt.tree), int'(fmt.tot_en), int'(fmt.chipid_en));
+    sby_dec_format_ts(int'(fmt.tree), int'(fmt.tot_en), int'(fmt.chipid_en), int'(fmt.ts_en));
+  endfunction
+
+  // FORMAT holds TIMESTAMP in bit 5, the marker in bit 7
+  static function int format_register(sby_tb_format_t fmt);
+    return int'(fmt[4:0]) | (fmt.ts_en ? FORMAT_TIMESTAMP : 0);
   endfunction
 
   // COMMANDS, AS PREDICTED BY THE DRIVER'S DECODER MODEL
@@ -136,7 +217,7 @@ class sby_tb_scoreboard;
   static function int clamp(int addr, int data);
     int word = data & 'hFFFF;
     case (addr)
-      ADDR_FORMAT: return word & 'h1F;
+      ADDR_FORMAT: return word & 'h3F;
       ADDR_LANES: return (word > 2) ? 2 : word;
       ADDR_EVENTS_PER_STREAM: return (word < 1) ? 1 : (word > 16) ? 16 : word;
       ADDR_HIT_LIMIT: return word;
@@ -148,6 +229,11 @@ class sby_tb_scoreboard;
       ADDR_LINK_WORD: return word;
       ADDR_HIST_CTRL: return word & HIST_ENABLE;
       ADDR_HIST_FIRST: return (word > HIST_FIRST_LIMIT) ? HIST_FIRST_LIMIT : word;
+      ADDR_SELF_TRIG: return word & ('hFF00 | SELF_TRIG_ENABLE);
+      ADDR_SELF_TRIG_DELAY:
+      return (word < ST_DELAY_MIN) ? ST_DELAY_MIN : (word > ST_DELAY_MAX) ? ST_DELAY_MAX : word;
+      ADDR_SELF_TRIG_DEAD:
+      return (word < ST_DEAD_MIN) ? ST_DEAD_MIN : (word > ST_DEAD_MAX) ? ST_DEAD_MAX : word;
       default: return 0;
     endcase
   endfunction
@@ -158,6 +244,16 @@ class sby_tb_scoreboard;
     if (addr == ADDR_HIST_FIRST) void'(sby_hist_set_first(data & 'hFFFF));
     if (addr == ADDR_HIST_CTRL && (data & HIST_CLEAR) != 0) sby_hist_clear();
     if (addr == ADDR_HIST_REGIONS) sby_hist_write_regions();
+    if (addr == ADDR_TIMESTAMP) begin
+      ts_from.push_back(cycle + 2);
+      ts_value.push_back(data & 'hFFFF);
+    end
+    if (addr inside {ADDR_SELF_TRIG, ADDR_SELF_TRIG_DELAY, ADDR_SELF_TRIG_DEAD})
+      st_write_cycles.push_back(cycle + 2);
+    if (addr inside {ADDR_SELF_TRIG, ADDR_SELF_TRIG_DELAY, ADDR_SELF_TRIG_DEAD} &&
+        sby_st_stored(addr, data & 'hFFFF) != clamp(addr, data))
+      tb_fail($sformatf("C model stores 0x%04h for a write of 0x%04h to 0x%02h, the testbench 0x%04h",
+                        sby_st_stored(addr, data & 'hFFFF), data & 'hFFFF, addr, clamp(addr, data)));
     if (!shadow.exists(addr)) return;
     shadow[addr] = clamp(addr, data);
     value_from[addr].push_back(cycle + 2);
@@ -172,6 +268,7 @@ class sby_tb_scoreboard;
   function int expected_read(int addr);
     if (shadow.exists(addr)) return shadow[addr];
     if (addr == ADDR_CHIP_ID_CODE) return 'h5B01;
+    if (addr == ADDR_TIMESTAMP) return ts_of(cycle + 1);
     if (addr >= ADDR_TRIG_ACCEPTED && addr <= ADDR_CHIP_STATUS) return -1;
     if (addr inside {ADDR_HIST_ADDR, ADDR_HIST_DATA, ADDR_HIST_STATUS, ADDR_HIST_REGIONS})
       return -1;
@@ -221,7 +318,7 @@ class sby_tb_scoreboard;
   function bit format_was_written(sby_tb_format_t fmt);
     bit format_found = 0;
     bit lanes_found = 0;
-    foreach (format_history[i]) if (format_history[i] == int'(fmt[4:0])) format_found = 1;
+    foreach (format_history[i]) if (format_history[i] == format_register(fmt)) format_found = 1;
     foreach (lanes_history[i]) if (lanes_history[i] == int'(fmt.lane_code)) lanes_found = 1;
     return format_found && lanes_found;
   endfunction
@@ -242,23 +339,249 @@ class sby_tb_scoreboard;
     return shadow[ADDR_COL_TIMEOUT];
   endfunction
 
+  // REGISTER VALUES AND THE TIMESTAMP COUNTER
+  function int value_at(int addr, longint when);
+    int value = value_held[addr][0];
+    foreach (value_from[addr][i]) if (value_from[addr][i] <= when) value = value_held[addr][i];
+    return value;
+  endfunction
+
+  function int ts_of(longint when);
+    longint from = ts_from[0];
+    int value = ts_value[0];
+    foreach (ts_from[i])
+    if (ts_from[i] <= when) begin
+      from  = ts_from[i];
+      value = ts_value[i];
+    end
+    return int'((longint'(value) + when - from) & 'hFFFF);
+  endfunction
+
+  // Timestamp of a trigger decided in the given cycle
+  function int decision_ts(longint decision);
+    return (ts_of(decision) + 1 - value_at(ADDR_SELF_TRIG_DELAY, decision)) & 'hFFFF;
+  endfunction
+
+  function bit st_written_in(longint when);
+    foreach (st_write_cycles[i]) if (st_write_cycles[i] == when) return 1;
+    return 0;
+  endfunction
+
+  static function bit [MATRIX_CCOLS-1:0] group_columns(int groups);
+    bit [MATRIX_CCOLS-1:0] columns = '0;
+    for (int g = 0; g < COLUMN_GROUPS; g++)
+    if (groups[g]) columns[g*GROUP_CCOLS+:GROUP_CCOLS] = '1;
+    return columns;
+  endfunction
+
+  // Columns whose pulses a candidate of the given cycle sees
+  function bit [MATRIX_CCOLS-1:0] enabled_columns(longint when);
+    return group_columns(value_at(ADDR_SELF_TRIG, when) >> SELF_TRIG_GROUPS_LSB);
+  endfunction
+
+  // SELF-TRIGGER PREDICTION, ONE CALL PER CYCLE
+  // Candidates come from the C predictor. The scoreboard keeps the same cycle
+  // rules as a second implementation and fails where the two disagree: the
+  // port register holds the pulses of the cycle before, a candidate needs an
+  // unmasked pulse, ENABLE and no dead time, and a clearing write drops the
+  // candidate of its cycle and everything not yet due.
+  function void st_cycle(longint now, bit [MATRIX_CCOLS-1:0] pulses, bit in_reset);
+    int control;
+    int delay;
+    bit written;
+    bit ts_load = 0;
+    int ts_load_value = 0;
+    int due;
+    bit rules_due = 0;
+    st_candidate_t by_rules;
+    st_candidate_t candidate;
+    longint strobe;
+    if (!st_model_started) begin
+      sby_st_init();
+      st_model_started = 1;
+    end
+    control = value_at(ADDR_SELF_TRIG, now);
+    delay = value_at(ADDR_SELF_TRIG_DELAY, now);
+    written = !in_reset && st_written_in(now);
+    for (int i = 1; i < ts_from.size(); i++)
+    if (ts_from[i] == now) begin
+      ts_load = 1;
+      ts_load_value = ts_value[i];
+    end
+    due = sby_st_step(now, in_reset ? 0 : 1, longint'(pulses), control & SELF_TRIG_ENABLE,
+                      (control >> SELF_TRIG_GROUPS_LSB) & 'hFF, delay,
+                      value_at(ADDR_SELF_TRIG_DEAD, now), int'(written), int'(ts_load),
+                      ts_load_value);
+    if (in_reset) begin
+      st_port = '0;
+      if (due >= 0) tb_fail($sformatf("C predictor gives a self-trigger due in reset cycle %0d", now));
+      return;
+    end
+
+    // Due flop of this cycle
+    while (st_pending_decision.size() > 0 && st_pending_decision[0] <= now) begin
+      if (st_pending_decision[0] != now)
+        tb_fail($sformatf("predictor: candidate of cycle %0d passed its due cycle %0d",
+                          st_pending_pulse[0], st_pending_decision[0]));
+      by_rules.pulse = st_pending_pulse.pop_front();
+      by_rules.strobe = st_pending_decision.pop_front() + 1;
+      by_rules.tag = st_tag;
+      by_rules.ts = decision_ts(now);
+      rules_due = 1;
+      st_tag = (st_tag + 1) % 256;
+    end
+
+    // Candidate from the port register
+    if ((st_port & enabled_columns(now)) != 0 && (control & SELF_TRIG_ENABLE) != 0 &&
+        now - 1 > st_dead_until && !written) begin
+      st_pending_pulse.push_back(now - 1);
+      st_pending_decision.push_back(now - 1 + longint'(delay) - 1);
+      st_dead_until = now - 1 + longint'(value_at(ADDR_SELF_TRIG_DEAD, now));
+    end
+
+    if (written) begin
+      st_pending_pulse.delete();
+      st_pending_decision.delete();
+      st_dead_until = -1_000_000;
+      st_port = '0;
+    end else begin
+      st_port = pulses;
+    end
+
+    if (due >= 0) begin
+      if (sby_st_get_candidate(due, candidate.pulse, strobe, candidate.tag, candidate.ts) != 1)
+        tb_fail($sformatf("C predictor's candidate %0d, due in cycle %0d, is not in its due state",
+                          due, now));
+      candidate.strobe = strobe;
+      candidate.model_index = due;
+      candidate.outcome = -1;
+      candidate.index = -1;
+      if (strobe != now + 1)
+        tb_fail($sformatf("C predictor's candidate of cycle %0d is due in cycle %0d, strobe in %0d",
+                          candidate.pulse, now, strobe));
+      if (!rules_due || by_rules.pulse != candidate.pulse || by_rules.tag != candidate.tag ||
+          by_rules.ts != candidate.ts)
+        tb_fail($sformatf(
+                "cycle %0d: C predictor has the self-trigger of cycle %0d (tag 0x%02h, ts 0x%04h) due, the testbench rules %s",
+                now,
+                candidate.pulse,
+                candidate.tag,
+                candidate.ts,
+                rules_due ? $sformatf(
+                    "the one of cycle %0d (tag 0x%02h, ts 0x%04h)",
+                    by_rules.pulse,
+                    by_rules.tag,
+                    by_rules.ts
+                ) : "none"
+                ));
+      st_candidates.push_back(candidate);
+    end else if (rules_due) begin
+      tb_fail($sformatf(
+              "cycle %0d: the testbench rules have the self-trigger of cycle %0d due, the C predictor none",
+              now,
+              by_rules.pulse
+              ));
+    end
+  endfunction
+
+  // The C predictor's candidates of the epoch end in the same state as the
+  // scoreboard's, and it saw no call out of order
+  function void st_model_compare();
+    longint pulse;
+    longint strobe;
+    int tag;
+    int ts;
+    int state;
+    int due = 0;
+    if (!st_model_started) return;
+    if (sby_st_errors() != 0)
+      tb_fail($sformatf("C predictor reports %0d calls out of order or out of range",
+                        sby_st_errors()));
+    for (int i = st_model_base; i < sby_st_num_candidates(); i++) begin
+      state = sby_st_get_candidate(i, pulse, strobe, tag, ts);
+      if (state == 0)
+        tb_fail($sformatf("self-trigger of cycle %0d still pending at the end", pulse));
+      if (state == 1) due++;
+    end
+    if (due != st_candidates.size())
+      tb_fail($sformatf("C predictor has %0d self-triggers due in the epoch, the scoreboard %0d",
+                        due, st_candidates.size()));
+  endfunction
+
   // TRIGGER STROBES, CHECKED EVERY CYCLE
-  function sby_tb_trigger trigger_slot(longint now, bit strobe, int itagl);
+  // In self-triggered mode the matrix passes the hits of cycle T - L, which
+  // any strobe in T marks.
+  function sby_tb_trigger trigger_slot(longint now, bit strobe, int itagl,
+                                       sby_tb_hit_set latency_hits = null);
     trig_cmd_t command;
     sby_tb_trigger trig;
     sby_tb_hit_set hits;
+    sby_tb_region_t refused[$];
+    bit has_command = 0;
+    bit has_due = 0;
+    bit mode_on;
+    int due;
+    last_slot_self = 0;
     while (pending_triggers.size() > 0 && pending_triggers[0].cycle < now - 2)
     void'(pending_triggers.pop_front());
-    if (pending_triggers.size() == 0 || pending_triggers[0].cycle != now - 2) begin
-      if (strobe)
-        tb_fail($sformatf(
-                "o_mat_trig in cycle %0d with no trigger command ending 2 cycles earlier", now));
-      return null;
-    end
-    command = pending_triggers.pop_front();
-    if (!command.decoded) begin
-      if (strobe)
+    if (pending_triggers.size() > 0 && pending_triggers[0].cycle == now - 2) begin
+      command = pending_triggers.pop_front();
+      has_command = 1;
+      if (!command.decoded && strobe)
         tb_fail($sformatf("o_mat_trig in cycle %0d for a trigger the decoder must ignore", now));
+      has_command = command.decoded;
+    end
+    if (st_next < st_candidates.size() && st_candidates[st_next].strobe < now)
+      tb_fail($sformatf("self-trigger of cycle %0d was never decided",
+                        st_candidates[st_next].pulse));
+    has_due = st_next < st_candidates.size() && st_candidates[st_next].strobe == now;
+
+    // A trigger command meets the mode or a due self-trigger
+    mode_on = (value_at(ADDR_SELF_TRIG, now - 1) & SELF_TRIG_ENABLE) != 0;
+    if (has_command && (has_due || mode_on)) begin
+      trigger_outcome.push_back(0);
+      cmd_refused_count++;
+      has_command = 0;
+    end
+
+    if (has_due) begin
+      due = st_next++;
+      if (!strobe) begin
+        st_candidates[due].outcome = 0;
+        st_refused_count++;
+        refusal_cycle.push_back(now - 1);
+        refusal_accepted.push_back(accepted.size());
+        if (latency_hits != null) latency_hits.to_regions(refused);
+        foreach (refused[i]) begin
+          st_refused_regions.push_back(refused[i]);
+          st_refused_owner.push_back(due);
+        end
+        return null;
+      end
+      if (itagl != next_itagl)
+        tb_fail($sformatf("self-trigger accepted with ITAGL %0d, expected %0d", itagl, next_itagl));
+      next_itagl = (next_itagl + 1) % NUM_ITAGL;
+      trig = new(accepted.size(), st_candidates[due].tag, itagl, now - 2, now);
+      hits = (latency_hits != null) ? latency_hits : gen.next_hits();
+      hits.to_regions(trig.regions);
+      trig.num_hits = hits.num_hits();
+      trig.count_regions();
+      st_candidates[due].outcome = 1;
+      st_candidates[due].index = accepted.size();
+      st_accepted_count++;
+      if (st_candidates[due].ts != decision_ts(now - 1))
+        tb_fail($sformatf("predictor gives timestamp 0x%04h to the self-trigger of cycle %0d, the counter model 0x%04h",
+                          st_candidates[due].ts, st_candidates[due].pulse, decision_ts(now - 1)));
+      event_ts.push_back(st_candidates[due].ts);
+      event_pulse.push_back(st_candidates[due].pulse);
+      event_self.push_back(1);
+      accepted.push_back(trig);
+      last_slot_self = 1;
+      return trig;
+    end
+
+    if (!has_command) begin
+      if (strobe) tb_fail($sformatf("o_mat_trig in cycle %0d with no trigger to strobe", now));
       return null;
     end
     trigger_outcome.push_back(strobe ? 1 : 0);
@@ -271,10 +594,18 @@ class sby_tb_scoreboard;
       tb_fail($sformatf("trigger accepted with ITAGL %0d, expected %0d", itagl, next_itagl));
     next_itagl = (next_itagl + 1) % NUM_ITAGL;
     trig = new(accepted.size(), command.tag, itagl, command.cycle, now);
-    hits = gen.next_hits();
+    hits = (latency_hits != null) ? latency_hits : gen.next_hits();
     hits.to_regions(trig.regions);
     trig.num_hits = hits.num_hits();
     trig.count_regions();
+    if (st_model_started &&
+        sby_st_event_ts(now - 1, value_at(ADDR_SELF_TRIG_DELAY, now - 1)) != decision_ts(now - 1))
+      tb_fail($sformatf("C model gives timestamp 0x%04h to the trigger decided in cycle %0d, the counter model 0x%04h",
+                        sby_st_event_ts(now - 1, value_at(ADDR_SELF_TRIG_DELAY, now - 1)), now - 1,
+                        decision_ts(now - 1)));
+    event_ts.push_back(decision_ts(now - 1));
+    event_pulse.push_back(now - longint'(value_at(ADDR_SELF_TRIG_DELAY, now - 1)));
+    event_self.push_back(0);
     accepted.push_back(trig);
     return trig;
   endfunction
@@ -302,7 +633,28 @@ class sby_tb_scoreboard;
               ),
               code
               ));
+    lane_feed(now);
     hist_feed();
+  endfunction
+
+  function string trigger_kind(int ev);
+    if (ev < event_self.size() && event_self[ev]) return "self";
+    return "command";
+  endfunction
+
+  // The decoder parses a region once its last bit has arrived
+  function void lane_feed(longint now);
+    int parsed = sby_dec_num_parsed();
+    int ev;
+    int ccol;
+    int qrow;
+    int hitmap;
+    bit [63:0] tot;
+    for (int i = lane_parsed; i < parsed; i++) begin
+      sby_dec_get_parsed(i, ev, ccol, qrow, hitmap, tot);
+      event_lane[ev] = now;
+    end
+    lane_parsed = parsed;
   endfunction
 
   // TOT HISTOGRAM FEED
@@ -394,6 +746,15 @@ class sby_tb_scoreboard;
     if ((first != 0) != first_expected) tb_fail($sformatf("%s: first-in-stream %0d", where, first));
     if (tag != trig.tag)
       tb_fail($sformatf("%s: stream carries tag 0x%02h, events out of trigger order?", where, tag));
+    if (fmt.ts_en && sby_dec_get_event_ts(ev) != event_ts[ev])
+      tb_fail($sformatf(
+              "%s: timestamp 0x%04h, expected 0x%04h (%s trigger decided in cycle %0d)",
+              where,
+              sby_dec_get_event_ts(ev),
+              event_ts[ev],
+              trigger_kind(ev),
+              trig.accept_cycle - 1
+              ));
     last_key = -1;
     foreach (got[i]) begin
       key = got[i].ccol * 256 + got[i].qrow;
@@ -541,12 +902,12 @@ class sby_tb_scoreboard;
     int model_blocks;
     bit [63:0] block;
     fmt = block_format[first_block];
-    sby_enc_stream_begin(int'(fmt.tree), int'(fmt.tot_en), int'(fmt.chipid_en), int'(fmt.chip_id),
-                         hit_limit);
+    sby_enc_stream_begin_ts(int'(fmt.tree), int'(fmt.tot_en), int'(fmt.chipid_en),
+                            int'(fmt.chip_id), hit_limit, int'(fmt.ts_en));
     for (int ev = first_event; ev < first_event + num_events; ev++) begin
       trig = accepted[ev];
       get_decoded(ev, got, tag, truncated, stream, first);
-      sby_enc_event_begin(trig.tag);
+      sby_enc_event_begin_ts(trig.tag, event_ts[ev]);
       if (truncated != 0 && trig.external_cause()) begin
         foreach (got[i]) sby_enc_region(got[i].ccol, got[i].qrow, got[i].hitmap, got[i].tot);
         void'(sby_enc_event_end(1));
@@ -669,7 +1030,8 @@ class sby_tb_scoreboard;
           "stream %0d holds %0d events, EVENTS_PER_STREAM is at most %0d", s, num_events, max_eps));
     values_between(ADDR_FORMAT, admitted_from, admitted_by, format_values);
     values_between(ADDR_LANES, admitted_from, admitted_by, lanes_values);
-    if (!(int'(fmt[4:0]) inside {format_values}) || !(int'(fmt.lane_code) inside {lanes_values}))
+    if (!(format_register(fmt) inside {format_values}) ||
+        !(int'(fmt.lane_code) inside {lanes_values}))
       tb_fail($sformatf(
               "stream %0d has the format %s, which FORMAT and LANES did not hold at its admission",
               s,
@@ -723,6 +1085,110 @@ class sby_tb_scoreboard;
     blocks_checked += longint'(num_blocks);
   endfunction
 
+  // SELF-TRIGGERED CHECKS
+  // The hits of a refused cycle must be absent from every event that did not
+  // inject the same pixel itself.
+  function void check_refused_hits();
+    int num_events = (event_regions.size() < accepted.size()) ? event_regions.size() : accepted.size();
+    sby_tb_region_t got[$];
+    int tag;
+    int truncated;
+    int stream;
+    int first;
+    bit injected;
+    for (int ev = 0; ev < num_events; ev++) begin
+      get_decoded(ev, got, tag, truncated, stream, first);
+      foreach (got[r])
+      foreach (st_refused_regions[i]) begin
+        if (got[r].ccol != st_refused_regions[i].ccol || got[r].qrow != st_refused_regions[i].qrow)
+          continue;
+        if ((got[r].hitmap & st_refused_regions[i].hitmap) == 0) continue;
+        injected = 0;
+        foreach (accepted[ev].regions[k])
+        if (accepted[ev].regions[k].ccol == got[r].ccol &&
+            accepted[ev].regions[k].qrow == got[r].qrow &&
+            (accepted[ev].regions[k].hitmap & got[r].hitmap & st_refused_regions[i].hitmap) ==
+            (got[r].hitmap & st_refused_regions[i].hitmap))
+          injected = 1;
+        if (!injected)
+          tb_fail($sformatf(
+                  "event %0d holds %s, a hit of the refused self-trigger of cycle %0d",
+                  ev,
+                  region_str(
+                      got[r]
+                  ),
+                  st_candidates[st_refused_owner[i]].pulse
+                  ));
+      end
+    end
+  endfunction
+
+  // Every candidate is decided, the accepted ones in trigger order, and the
+  // C predictor saw the same candidates. An event with a timestamp in the
+  // stream is found again among the C predictor's candidates by its tag and
+  // timestamp, which must give the candidate whose strobe the matrix saw.
+  function void check_candidates();
+    int index = -1;
+    int found = st_model_base - 1;
+    foreach (st_candidates[c]) begin
+      if (st_candidates[c].outcome < 0)
+        tb_fail($sformatf(
+                "self-trigger of cycle %0d (tag 0x%02h), strobe in cycle %0d, was never decided",
+                st_candidates[c].pulse,
+                st_candidates[c].tag,
+                st_candidates[c].strobe
+                ));
+      if (st_candidates[c].outcome == 1) begin
+        if (st_candidates[c].index <= index)
+          tb_fail($sformatf("self-trigger of cycle %0d accepted out of order",
+                            st_candidates[c].pulse));
+        index = st_candidates[c].index;
+        if (accepted[index].tag != st_candidates[c].tag)
+          tb_fail($sformatf("self-trigger of cycle %0d has tag 0x%02h, predicted 0x%02h",
+                            st_candidates[c].pulse, accepted[index].tag, st_candidates[c].tag));
+        if (index < sby_dec_num_events() && sby_dec_get_event_ts(index) >= 0) begin
+          found = sby_st_find(accepted[index].tag, sby_dec_get_event_ts(index), found + 1);
+          st_found_count++;
+          if (found != st_candidates[c].model_index)
+            tb_fail($sformatf(
+                    "event %0d (tag 0x%02h, timestamp 0x%04h) is the C predictor's candidate %0d, the strobe was for candidate %0d",
+                    index,
+                    accepted[index].tag,
+                    sby_dec_get_event_ts(index),
+                    found,
+                    st_candidates[c].model_index
+                    ));
+        end
+      end
+    end
+    st_model_compare();
+  endfunction
+
+  // Longest time from a pulse to the last block that holds a bit of its
+  // event. An empty or truncated event ends in a field after its last region,
+  // so it is timed to the last block of its stream, which is later or the same.
+  function void pulse_to_lane(int num_events);
+    longint time_taken;
+    longint last_block;
+    for (int ev = 0; ev < num_events && ev < event_done.size() && ev < event_pulse.size(); ev++)
+    begin
+      last_block = event_done[ev];
+      if (event_lane.exists(ev) && ev < event_truncated.size() && !event_truncated[ev])
+        last_block = event_lane[ev];
+      time_taken = last_block - event_pulse[ev];
+      if (time_taken > pulse_to_lane_max) begin
+        pulse_to_lane_max   = time_taken;
+        pulse_to_lane_where = $sformatf(
+            "event %0d (%s trigger, tag 0x%02h, pulse in cycle %0d)",
+            ev,
+            trigger_kind(ev),
+            accepted[ev].tag,
+            event_pulse[ev]
+        );
+      end
+    end
+  endfunction
+
   // Checks every complete stream. At the end of a test every accepted
   // trigger must have its event and every block must belong to a stream.
   function void check_epoch(bit final_check);
@@ -761,6 +1227,10 @@ class sby_tb_scoreboard;
                 in_flight
                 ));
     end
+
+    check_refused_hits();
+    if (final_check) check_candidates();
+    pulse_to_lane(ev);
 
     if (final_check) begin
       num_decoded = sby_dec_num_events();

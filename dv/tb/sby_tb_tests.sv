@@ -333,7 +333,7 @@ module sby_tb_tests (
   task automatic test_regs();
     /*verilator no_inline_task*/
     int reset_values[int];
-    int unmapped[] = '{'h0A, 'h0F, 'h1B, 'h1E, 'h20, 'h7F, 'h80, 'hFF};
+    int unmapped[] = '{'h0A, 'h0F, 'h1B, 'h1E, 'h24, 'h7F, 'h80, 'hFF};
     int data;
     int burst[] = '{'h00, 'h01, 'h02, 'h03, 'h04, 'h05, 'h06, 'h07, 'h1F, 'h1A};
 
@@ -366,7 +366,10 @@ module sby_tb_tests (
         'h19: 0,
         'h1A: 1,
         'h1D: 0,
-        'h1F: 'h5B01
+        'h1F: 'h5B01,
+        'h20: 'hFF00,
+        'h21: 128,
+        'h22: 16
     };
     foreach (reset_values[a]) reg_expect(a, reset_values[a], "after reset");
     foreach (unmapped[i]) reg_expect(unmapped[i], 0, "unmapped");
@@ -1631,8 +1634,10 @@ module sby_tb_tests (
       tb_fail("the upset allocation-pointer copy was not rewritten from the vote");
     reg_read(ADDR_SEU_CORRECTED, seu);
     if (seu != 2) tb_fail($sformatf("SEU_CORRECTED reads %0d after two upsets, expected 2", seu));
+    upsets_timestamp(seu);
     send_triggers(8, 3, 10);
     finish_checks();
+    check_timestamps("upsets");
   endtask
 
   // BINARY-TREE AGAINST PLAIN EVENT SIZE
@@ -2388,7 +2393,7 @@ module sby_tb_tests (
   // BITS ABOVE THE FIELDS
   task automatic test_register_fields();
     /*verilator no_inline_task*/
-    write_expect(ADDR_FORMAT, 'hFFE3, 'h0003);
+    write_expect(ADDR_FORMAT, 'hFFE3, 'h0023);
     write_expect(ADDR_LANES, 'h0101, 2);
     write_expect(ADDR_LANES, 'h0100, 2);
     write_expect(ADDR_EVENTS_PER_STREAM, 'h0101, 16);
@@ -2406,8 +2411,14 @@ module sby_tb_tests (
     write_expect(ADDR_POWER, 'hFFFE, 0);
     write_expect(ADDR_POWER, 'hFFFF, 1);
     write_expect(ADDR_POWER, 'h0002, 0);
+    write_expect(ADDR_SELF_TRIG, 'hFFFE, 'hFF00);
+    write_expect(ADDR_SELF_TRIG_DELAY, 0, 4);
+    write_expect(ADDR_SELF_TRIG_DELAY, 'hFFFF, 1023);
+    write_expect(ADDR_SELF_TRIG_DELAY, 'h0400, 1023);
+    write_expect(ADDR_SELF_TRIG_DEAD, 1, 2);
+    write_expect(ADDR_SELF_TRIG_DEAD, 'h0100, 255);
 
-    // Traffic in the format taken from 0xFFE3 and four lanes
+    // Traffic in the format taken from 0xFFE3 (timestamps on) and four lanes
     sb.gen.occupancy = 1e-3;
     send_triggers(12, 3, 40);
     drain();
@@ -2420,6 +2431,8 @@ module sby_tb_tests (
     write_expect(ADDR_EOC_WATERMARK, 192, 192);
     write_expect(ADDR_SERVICE_PERIOD, 8, 8);
     write_expect(ADDR_POWER, 'h7FF1, 1);
+    write_expect(ADDR_SELF_TRIG_DELAY, 128, 128);
+    write_expect(ADDR_SELF_TRIG_DEAD, 16, 16);
     send_triggers(6, 3, 40);
     finish_checks();
   endtask
@@ -2436,6 +2449,9 @@ module sby_tb_tests (
   `include "sby_tb_tests_hist.svh"
   `include "sby_tb_tests_hist_meet.svh"
   `include "sby_tb_tests_hist_more.svh"
+  `include "sby_tb_self_trig.svh"
+  `include "sby_tb_tests_st.svh"
+  `include "sby_tb_tests_st_more.svh"
 
   // MAIN
   initial begin
@@ -2502,6 +2518,8 @@ module sby_tb_tests (
         if (!found) run_hist_test(test_name, found);
         if (!found) run_hist_meet_test(test_name, found);
         if (!found) run_hist_more_test(test_name, found);
+        if (!found) run_st_test(test_name, found);
+        if (!found) run_st_more_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase

@@ -26,6 +26,7 @@ module tb_top;
   logic [NUM_CCOL-1:0][HITMAP_W-1:0] col_beat_hitmap;
   logic [NUM_CCOL-1:0][TOTS_W-1:0] col_beat_tot;
   logic [NUM_CCOL-1:0] col_beat_last;
+  logic [NUM_CCOL-1:0] hit_or;
   logic [NUM_LANES-1:0] lane_valid;
   logic [NUM_LANES-1:0][BLOCK_W-1:0] lane_data;
   logic [NUM_LANES-1:0] lane_ctrl;
@@ -73,6 +74,7 @@ module tb_top;
       .i_col_beat_hitmap(col_beat_hitmap),
       .i_col_beat_tot   (col_beat_tot),
       .i_col_beat_last  (col_beat_last),
+      .i_hit_or         (hit_or),
       .o_lane_valid     (lane_valid),
       .o_lane_data      (lane_data),
       .o_lane_ctrl      (lane_ctrl),
@@ -91,6 +93,7 @@ module tb_top;
   sby_tb_matrix u_matrix (
       .i_clk            (clk),
       .i_smp            (smp),
+      .i_rst_n          (rst_n),
       .i_mat_trig       (mat_trig),
       .i_mat_trig_itag  (mat_trig_itag),
       .i_mat_clear      (mat_clear),
@@ -108,7 +111,8 @@ module tb_top;
       .o_col_beat_qrow  (col_beat_qrow),
       .o_col_beat_hitmap(col_beat_hitmap),
       .o_col_beat_tot   (col_beat_tot),
-      .o_col_beat_last  (col_beat_last)
+      .o_col_beat_last  (col_beat_last),
+      .o_hit_or         (hit_or)
   );
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane

@@ -15,6 +15,7 @@ module fv_event_limit
     input logic      [      EPS_W-1:0]            i_eps,
     input logic      [HIT_LIMIT_W-1:0]            i_hit_limit,
     input logic      [ BEAT_SLOTS-1:0][TAG_W-1:0] i_tag_rd_tag,
+    input logic      [ BEAT_SLOTS-1:0][ TS_W-1:0] i_tag_rd_ts,
     input logic                                   i_ready
 );
 
@@ -42,6 +43,7 @@ module fv_event_limit
       .o_ready      (ready),
       .o_tag_rd_itag(tag_rd_itag),
       .i_tag_rd_tag (i_tag_rd_tag),
+      .i_tag_rd_ts  (i_tag_rd_ts),
       .o_valid      (valid),
       .o_beat       (beat),
       .o_seg_last   (seg_last),
@@ -63,6 +65,7 @@ module fv_event_limit
       .i_hit_limit  (i_hit_limit),
       .o_ready      (ready),
       .i_tag_rd_tag (i_tag_rd_tag),
+      .i_tag_rd_ts  (i_tag_rd_ts),
       .o_valid      (valid),
       .o_beat       (beat),
       .o_seg_last   (seg_last),

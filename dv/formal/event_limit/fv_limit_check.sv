@@ -13,6 +13,7 @@ module fv_limit_check
     input logic      [HIT_LIMIT_W-1:0]            i_hit_limit,
     input logic                                   o_ready,
     input logic      [ BEAT_SLOTS-1:0][TAG_W-1:0] i_tag_rd_tag,
+    input logic      [ BEAT_SLOTS-1:0][ TS_W-1:0] i_tag_rd_ts,
     input logic                                   o_valid,
     input sby_beat_t                              o_beat,
     input logic      [ BEAT_SLOTS-1:0]            o_seg_last,
@@ -119,6 +120,7 @@ module fv_limit_check
         item = slot;
         if (slot.ev_start) begin
           item.tag = i_tag_rd_tag[k];
+          item.ts  = i_tag_rd_ts[k];
         end
         if (!kept) begin
           item.has_region = 1'b0;

@@ -53,6 +53,7 @@ module fv_lane_distributor_check
   localparam int unsigned START_BOUND = 1;  // ready cycles from a start or change to its start blocks
   localparam int unsigned WAIT_W = 3;
   localparam sby_fmt_t RESET_FMT = '{
+      ts_en: 1'b0,
       lane_code: LANES_1,
       chip_id: '0,
       chipid_en: 1'b0,

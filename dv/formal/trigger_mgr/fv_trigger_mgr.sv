@@ -1,31 +1,36 @@
-// Formal harness of the trigger manager: admission, ITAG order, tag table and upsets.
+// Formal harness of the trigger manager: both trigger sources, ITAG order, tag table and upsets.
 module fv_trigger_mgr
   import sby_pkg::*;
 #(
     parameter int unsigned UPSET_SEL_W = 7,
     parameter int unsigned PAIR_SEL_W  = 2
 ) (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input logic                                 i_trig_valid,
-    input logic [     TAG_W-1:0]                i_trig_tag,
-    input logic [           2:0]                i_retire_cnt,
-    input logic [BEAT_SLOTS-1:0][   ITAG_W-1:0] i_tag_rd_itag,
-    input logic [    ITAG_W-1:0]                i_watch_itag,  // held constant
-    input logic [UPSET_SEL_W-1:0]               i_upset_sel,   // one copy bit flipped, 0 for none
-    input logic [ PAIR_SEL_W-1:0]               i_pair_sel     // a second upset in the same cycle
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input logic                               i_trig_valid,
+    input logic [      TAG_W-1:0]             i_trig_tag,
+    input logic                               i_st_valid,
+    input logic [      TAG_W-1:0]             i_st_tag,
+    input logic                               i_st_enable,
+    input logic [       TS_W-1:0]             i_ts,
+    input logic [            2:0]             i_retire_cnt,
+    input logic [ BEAT_SLOTS-1:0][ITAG_W-1:0] i_tag_rd_itag,
+    input logic [     ITAG_W-1:0]             i_watch_itag,   // held constant
+    input logic [UPSET_SEL_W-1:0]             i_upset_sel,    // one copy bit flipped, 0 for none
+    input logic [ PAIR_SEL_W-1:0]             i_pair_sel      // a second upset in the same cycle
 );
 
-  localparam int unsigned UPSET_SITES = 90;  // mutate sites of the .sby script
+  localparam int unsigned UPSET_SITES = 102;  // mutate sites of the .sby script
 
   logic [BEAT_SLOTS-1:0][TAG_W-1:0] tag_rd_tag;
+  logic [BEAT_SLOTS-1:0][TS_W-1:0] tag_rd_ts;
   itagl_t alloc_ptr;
   itagl_t retire_ptr;
   logic [IN_FLIGHT_W-1:0] in_flight;
   logic mat_trig;
   itagl_t mat_trig_itag;
   logic accepted;
-  logic refused;
+  logic [1:0] refused;
   logic [SEU_COUNT_W-1:0] seu_corrected;
   logic clk_req;
 
@@ -35,9 +40,14 @@ module fv_trigger_mgr
       .i_rst_n        (i_rst_n),
       .i_trig_valid   (i_trig_valid),
       .i_trig_tag     (i_trig_tag),
+      .i_st_valid     (i_st_valid),
+      .i_st_tag       (i_st_tag),
+      .i_st_enable    (i_st_enable),
+      .i_ts           (i_ts),
       .i_retire_cnt   (i_retire_cnt),
       .i_tag_rd_itag  (i_tag_rd_itag),
       .o_tag_rd_tag   (tag_rd_tag),
+      .o_tag_rd_ts    (tag_rd_ts),
       .o_alloc_ptr    (alloc_ptr),
       .o_retire_ptr   (retire_ptr),
       .o_in_flight    (in_flight),
@@ -55,7 +65,7 @@ module fv_trigger_mgr
   itagl_t expect_retire_r;
   itagl_t expect_strobe_itag_r;  // advanced by the strobes seen
   logic expect_accept_r;
-  logic expect_refuse_r;
+  logic [1:0] expect_refuse_r;
   logic upset;
   logic upset_r;
   logic pair_upset;
@@ -64,24 +74,33 @@ module fv_trigger_mgr
   logic pair_upset_rr;
   logic [1:0] upset_reg;  // alloc, retire, tag 0, tag 1
   logic [1:0] pair_reg;
+  logic expect_free;
   logic expect_accept;
-  logic expect_refuse;
+  logic [1:0] expect_refuse;
+  logic mode_refuse_r;  // a trigger command refused because ENABLE was set
   logic [ITAG_W-1:0] watch_distance;
   logic watch_alloc;
   logic watch_retire;
   logic watch_live_r;
   logic [TAG_W-1:0] watch_tag_r;
+  logic [TS_W-1:0] watch_ts_r;
+  logic watch_st_r;  // the watched ITAG came from the self-trigger unit
 
   assign upset = i_upset_sel != '0;
   assign pair_upset = i_pair_sel != '0;
 
-  // Register of each upset site, in the order of the mutate commands
+  // Register of each upset site, in the order of the mutate commands. Sites
+  // 91 to 102 are timestamp bits of tag entries 0 and 1.
   always_comb begin
     if (i_upset_sel <= UPSET_SEL_W'(21)) begin
       upset_reg = 2'd0;
     end else if (i_upset_sel <= UPSET_SEL_W'(42)) begin
       upset_reg = 2'd1;
     end else if (i_upset_sel <= UPSET_SEL_W'(66)) begin
+      upset_reg = 2'd2;
+    end else if (i_upset_sel <= UPSET_SEL_W'(90)) begin
+      upset_reg = 2'd3;
+    end else if (i_upset_sel <= UPSET_SEL_W'(96)) begin
       upset_reg = 2'd2;
     end else begin
       upset_reg = 2'd3;
@@ -94,8 +113,12 @@ module fv_trigger_mgr
     endcase
   end
 
-  assign expect_accept = i_trig_valid && (expect_in_flight_r < IN_FLIGHT_W'(MAX_IN_FLIGHT));
-  assign expect_refuse = i_trig_valid && !expect_accept;
+  // A due self-trigger takes the cycle, and a trigger command is refused
+  // while ENABLE is set or a self-trigger is due.
+  assign expect_free = expect_in_flight_r < IN_FLIGHT_W'(MAX_IN_FLIGHT);
+  assign expect_accept = expect_free && (i_st_valid || (i_trig_valid && !i_st_enable));
+  assign expect_refuse = 2'(i_st_valid && !expect_free) +
+      2'(i_trig_valid && (i_st_valid || i_st_enable || !expect_free));
 
   assign watch_distance = i_watch_itag - expect_retire_r[ITAG_W-1:0];
   assign watch_alloc = expect_accept && (expect_alloc_r[ITAG_W-1:0] == i_watch_itag);
@@ -108,7 +131,8 @@ module fv_trigger_mgr
       expect_retire_r      <= '0;
       expect_strobe_itag_r <= '0;
       expect_accept_r      <= 1'b0;
-      expect_refuse_r      <= 1'b0;
+      expect_refuse_r      <= '0;
+      mode_refuse_r        <= 1'b0;
       upset_r              <= 1'b0;
       pair_upset_r         <= 1'b0;
       upset_rr             <= 1'b0;
@@ -124,6 +148,7 @@ module fv_trigger_mgr
       end
       expect_accept_r <= expect_accept;
       expect_refuse_r <= expect_refuse;
+      mode_refuse_r <= i_trig_valid && i_st_enable && !i_st_valid && expect_free;
       upset_r <= upset;
       pair_upset_r <= pair_upset;
       upset_rr <= upset_r;
@@ -135,7 +160,9 @@ module fv_trigger_mgr
       end
     end
     if (watch_alloc) begin
-      watch_tag_r <= i_trig_tag;
+      watch_tag_r <= i_st_valid ? i_st_tag : i_trig_tag;
+      watch_ts_r  <= i_ts;
+      watch_st_r  <= i_st_valid;
     end
   end
 
@@ -143,14 +170,16 @@ module fv_trigger_mgr
 
   for (genvar k = 0; k < BEAT_SLOTS; k++) begin : g_read
     assign watch_read_ok[k] = !watch_live_r || (i_tag_rd_itag[k] != i_watch_itag) ||
-        (tag_rd_tag[k] == watch_tag_r);
+        (tag_rd_tag[k] == watch_tag_r && tag_rd_ts[k] == watch_ts_r);
   end
 
   // PROPERTIES
 `ifdef FORMAL
   // The upset sites are added by the mutate commands of the .sby script: every
-  // bit of the three copies of both pointers and of tag entries 0 and 1, and
-  // three more sites for a second upset in another register in the same cycle.
+  // bit of the three copies of both pointers and every tag bit of entries 0
+  // and 1, the lowest and highest timestamp bit of each copy of those entries,
+  // and three more sites for a second upset in another register in the same
+  // cycle.
   logic first_r = 1'b1;
   logic live_r = 1'b0;
   logic [ITAG_W-1:0] watch_itag_r;
@@ -212,7 +241,8 @@ module fv_trigger_mgr
 
 `ifdef FV_FULL_TABLE
   // Triggers back to back with no retirement and no upset, so that the
-  // 65th trigger finds all 64 ITAGs in flight.
+  // 65th trigger finds all 64 ITAGs in flight. The self-trigger source stays
+  // free, so a command and a due self-trigger can both meet the full table.
   m_full_trigger :
   assume property (@(posedge i_clk) i_trig_valid);
   m_full_no_retire :
@@ -221,8 +251,10 @@ module fv_trigger_mgr
   assume property (@(posedge i_clk) !upset && !pair_upset);
 
   c_full_refused :
-  cover property (@(posedge i_clk) live_r && i_rst_n && refused &&
+  cover property (@(posedge i_clk) live_r && i_rst_n && refused != '0 &&
       in_flight == IN_FLIGHT_W'(MAX_IN_FLIGHT) && expect_alloc_r == itagl_t'(MAX_IN_FLIGHT));
+  c_two_refused :
+  cover property (@(posedge i_clk) live_r && i_rst_n && refused == 2'd2);
 `else
   c_accept_after_retire :
   cover property (@(posedge i_clk) live_r && upset_r && retire_ptr != '0 && accepted);
@@ -231,15 +263,19 @@ module fv_trigger_mgr
   c_watch_read :
   cover property (@(posedge i_clk) live_r && watch_live_r && upset_r && watch_tag_r != '0 &&
       i_tag_rd_itag[BEAT_SLOTS-1] == i_watch_itag);
+  c_mode_refused :
+  cover property (@(posedge i_clk) live_r && i_rst_n && mode_refuse_r && refused == 2'd1);
+  c_timestamp_read :
+  cover property (@(posedge i_clk) live_r && watch_live_r && watch_st_r && watch_tag_r != '0 &&
+      watch_ts_r != '0 && i_tag_rd_itag[BEAT_SLOTS-1] == i_watch_itag);
 `endif
 `else
   a_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_flight == expect_in_flight_r && in_flight <= IN_FLIGHT_W'(MAX_IN_FLIGHT));
-  a_refuse_exactly_when_full :
+  a_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_trig_valid |=> (refused == $past(in_flight == IN_FLIGHT_W'(MAX_IN_FLIGHT)))
-        && (mat_trig == !refused));
+    i_trig_valid || i_st_valid |=> refused == expect_refuse_r && mat_trig == expect_accept_r);
   a_itag_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     mat_trig |-> mat_trig_itag == expect_strobe_itag_r);

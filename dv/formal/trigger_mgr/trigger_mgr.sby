@@ -119,6 +119,18 @@ mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_cop
 mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy2.value_r -port D -portbit 5 -ctrl i_upset_sel 7 88
 mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy2.value_r -port D -portbit 6 -ctrl i_upset_sel 7 89
 mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy2.value_r -port D -portbit 7 -ctrl i_upset_sel 7 90
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[0].u_tag.u_copy0.value_r -port D -portbit 8 -ctrl i_upset_sel 7 91
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[0].u_tag.u_copy0.value_r -port D -portbit 23 -ctrl i_upset_sel 7 92
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[0].u_tag.u_copy1.value_r -port D -portbit 8 -ctrl i_upset_sel 7 93
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[0].u_tag.u_copy1.value_r -port D -portbit 23 -ctrl i_upset_sel 7 94
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[0].u_tag.u_copy2.value_r -port D -portbit 8 -ctrl i_upset_sel 7 95
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[0].u_tag.u_copy2.value_r -port D -portbit 23 -ctrl i_upset_sel 7 96
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy0.value_r -port D -portbit 8 -ctrl i_upset_sel 7 97
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy0.value_r -port D -portbit 23 -ctrl i_upset_sel 7 98
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy1.value_r -port D -portbit 8 -ctrl i_upset_sel 7 99
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy1.value_r -port D -portbit 23 -ctrl i_upset_sel 7 100
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy2.value_r -port D -portbit 8 -ctrl i_upset_sel 7 101
+mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy2.value_r -port D -portbit 23 -ctrl i_upset_sel 7 102
 mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.u_retire_ptr.u_copy1.value_r -port D -portbit 3 -ctrl i_pair_sel 2 1
 mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.g_tag[1].u_tag.u_copy0.value_r -port D -portbit 5 -ctrl i_pair_sel 2 2
 mutate -mode inv -module fv_trigger_mgr -cell $driver$u_dut.u_alloc_ptr.u_copy2.value_r -port D -portbit 0 -ctrl i_pair_sel 2 3

@@ -33,6 +33,7 @@ module tb_event_builder;
   class event_c;
     int seq;
     logic [TAG_W-1:0] tag;
+    logic [TS_W-1:0] ts;
     longint alloc_cycle;
     sby_entry_t ents[NUM_GROUPS][$];
     bit seg_trunc;
@@ -68,6 +69,7 @@ module tb_event_builder;
   logic [NUM_GROUPS-1:0] eoc_empty;
   logic [BEAT_SLOTS-1:0][ITAG_W-1:0] tag_rd_itag;
   logic [BEAT_SLOTS-1:0][TAG_W-1:0] tag_rd_tag;
+  logic [BEAT_SLOTS-1:0][TS_W-1:0] tag_rd_ts;
   logic [2:0] retire_cnt;
   logic hit_limit_trunc;
   logic out_valid;
@@ -95,6 +97,7 @@ module tb_event_builder;
       .i_eoc_empty      (eoc_empty),
       .o_tag_rd_itag    (tag_rd_itag),
       .i_tag_rd_tag     (tag_rd_tag),
+      .i_tag_rd_ts      (tag_rd_ts),
       .o_retire_cnt     (retire_cnt),
       .o_hit_limit_trunc(hit_limit_trunc),
       .o_valid          (out_valid),
@@ -107,11 +110,13 @@ module tb_event_builder;
   int alloc_seq;
   int retire_seq;
   logic [TAG_W-1:0] tag_table[MAX_IN_FLIGHT];
+  logic [TS_W-1:0] ts_table[MAX_IN_FLIGHT];
   event_c events[$];
 
   always_comb begin
     for (int k = 0; k < BEAT_SLOTS; k++) begin
       tag_rd_tag[k] = tag_table[tag_rd_itag[k]];
+      tag_rd_ts[k]  = ts_table[tag_rd_itag[k]];
     end
   end
 
@@ -170,6 +175,7 @@ module tb_event_builder;
   longint measured_cycles;
   int events_done;
   int max_stream_seen;
+  int starts_ts_fmt;  // event starts in streams with FORMAT.TIMESTAMP
 
   // REPORTING
   task automatic fail(input string reason);
@@ -183,6 +189,7 @@ module tb_event_builder;
     fmt.tot_en = 1'b1;
     fmt.chip_id = CHIPID_W'(set % 4);
     fmt.tree = (set / 4) % 2 == 1;
+    fmt.ts_en = (set / 2) % 2 == 1;
     return fmt;
   endfunction
 
@@ -304,6 +311,7 @@ module tb_event_builder;
     ev = new();
     ev.seq = alloc_seq;
     ev.tag = TAG_W'($urandom());
+    ev.ts = TS_W'($urandom());
     ev.alloc_cycle = cycle_count + 1;
     ev.seg_trunc = 1'b0;
     ev.mode = MODE_NORMAL;
@@ -314,6 +322,7 @@ module tb_event_builder;
     end
     events.push_back(ev);
     tag_table[alloc_seq%MAX_IN_FLIGHT] = ev.tag;
+    ts_table[alloc_seq%MAX_IN_FLIGHT] = ev.ts;
     alloc_seq++;
   endtask
 
@@ -436,6 +445,10 @@ module tb_event_builder;
         if (slot.tag != ev.tag) begin
           fail($sformatf("event %0d tag %h, want %h", check_seq, slot.tag, ev.tag));
         end
+        if (slot.ts != ev.ts) begin
+          fail($sformatf("event %0d timestamp %h, want %h", check_seq, slot.ts, ev.ts));
+        end
+        starts_ts_fmt += beat.fmt.ts_en;
         if (slot.first_in_stream != !stream_open) begin
           fail($sformatf(
                "event %0d first_in_stream %0b with stream open %0b",
@@ -791,6 +804,8 @@ module tb_event_builder;
       write_pos[g] = 0;
     end
     foreach (tag_table[i]) tag_table[i] = '0;
+    foreach (ts_table[i]) ts_table[i] = '0;
+    starts_ts_fmt = 0;
     hist_cycle.push_back(0);
     hist_set.push_back(0);
 
@@ -920,8 +935,12 @@ module tb_event_builder;
     if (strobes_seen != strobes_expected) begin
       fail($sformatf("%0d hit-limit strobes, want %0d", strobes_seen, strobes_expected));
     end
+    if (starts_ts_fmt == 0 || starts_ts_fmt == events_done)
+      fail($sformatf("%0d of %0d events in streams with timestamps", starts_ts_fmt, events_done));
     $display("summary: %0d events, %0d beats, %0d regions, %0d hit-limit truncations", events_done,
              beats_out, regions_out, strobes_seen);
+    $display("timestamps: %0d event starts checked, %0d in streams with FORMAT.TIMESTAMP",
+             events_done, starts_ts_fmt);
     $display("TEST event_builder PASS");
     $finish;
   end

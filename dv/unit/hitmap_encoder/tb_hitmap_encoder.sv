@@ -79,6 +79,7 @@ module tb_hitmap_encoder;
     slot.ev_start = 1'($urandom_range(0, 3) == 0);
     slot.first_in_stream = 1'($urandom);
     slot.tag = TAG_W'($urandom);
+    slot.ts = TS_W'($urandom);
     slot.has_region = hitmap != 0;
     slot.ccol = CCOL_W'($urandom_range(1, NUM_CCOL));
     slot.first_in_ccol = 1'($urandom);
@@ -187,6 +188,14 @@ module tb_hitmap_encoder;
     int next_map;
     int slots;
     sby_beat_t beat;
+    int unsigned seed;
+
+    // Stimulus seed. The draws of this process follow it.
+    if ($value$plusargs("SEED=%d", seed)) begin
+      if (seed == 0) fail("+SEED=0 is not a reproducible seed");
+      $display("seed %0d", seed);
+      void'($urandom(seed));
+    end
 
     in_valid  = 1'b0;
     in_beat   = '0;
@@ -203,6 +212,7 @@ module tb_hitmap_encoder;
         beat.fmt.chipid_en = 1'($urandom);
         beat.fmt.chip_id = CHIPID_W'($urandom);
         beat.fmt.lane_code = LANE_CODE_W'($urandom_range(0, 2));
+        beat.fmt.ts_en = 1'($urandom);
         slots = $urandom_range(1, BEAT_SLOTS);
         for (int k = 0; k < slots; k++) begin
           // one slot in eight carries no region

@@ -10,6 +10,18 @@ module tb_stream_assembler;
     input int hit_limit
   );
   import "DPI-C" function void sby_enc_event_begin(input int tag);
+  import "DPI-C" function void sby_enc_stream_begin_ts(
+    input int tree,
+    input int tot_en,
+    input int chipid_en,
+    input int chip_id,
+    input int hit_limit,
+    input int ts_en
+  );
+  import "DPI-C" function void sby_enc_event_begin_ts(
+    input int tag,
+    input int ts
+  );
   import "DPI-C" function void sby_enc_region(
     input int ccol,
     input int qrow,
@@ -42,6 +54,7 @@ module tb_stream_assembler;
   localparam int MIX = 0;
   localparam int LARGE = 1;
   localparam int SMALL = 2;
+  localparam int EMPTY = 3;  // no regions, four event starts per beat
 
   // item kinds
   localparam int ITEM_START = 0;
@@ -57,6 +70,7 @@ module tb_stream_assembler;
 
   typedef struct {
     int tag;
+    int ts;
     bit trunc;
     int first;
     int count;
@@ -108,6 +122,9 @@ module tb_stream_assembler;
   int ready_pct = 100;
   int gap_pct = 0;
   int boundary_hits[2][3];
+  int boundary_ts_hits[3];
+  int ts_streams = 0;
+  int slots_per_beat = 0;  // 0 draws 1 to BEAT_SLOTS per beat
   bit prev_rst_n = 1'b1;
   int resets = 0;
   int resets_seen = 0;
@@ -195,11 +212,13 @@ module tb_stream_assembler;
     int ccols;
     int ccol;
     ev.tag   = $urandom_range(0, 255);
+    ev.ts    = $urandom_range(0, 16'hFFFF);
     ev.trunc = ($urandom_range(0, 6) == 0);
     ev.first = st_region.size();
     case (kind)
       LARGE: ccols = $urandom_range(1, 6);
       SMALL: ccols = 1;
+      EMPTY: ccols = 0;
       default: begin
         case ($urandom_range(
             0, 9
@@ -232,6 +251,7 @@ module tb_stream_assembler;
     st_fmt.tot_en = (kind == LARGE) ? 1'b1 : 1'($urandom);
     // small records are tree-coded so four of them fit in one payload
     st_fmt.tree = (kind == SMALL) ? 1'b1 : (kind == LARGE) ? 1'b0 : 1'($urandom);
+    st_fmt.ts_en = (kind == EMPTY) ? 1'b1 : 1'($urandom);
     st_event.delete();
     st_region.delete();
     for (int e = 0; e < events; e++) add_event(kind);
@@ -239,10 +259,10 @@ module tb_stream_assembler;
 
   // REFERENCE MODEL
   function automatic void run_model();
-    sby_enc_stream_begin(int'(st_fmt.tree), int'(st_fmt.tot_en), int'(st_fmt.chipid_en),
-                         int'(st_fmt.chip_id), 0);
+    sby_enc_stream_begin_ts(int'(st_fmt.tree), int'(st_fmt.tot_en), int'(st_fmt.chipid_en),
+                            int'(st_fmt.chip_id), 0, int'(st_fmt.ts_en));
     foreach (st_event[e]) begin
-      sby_enc_event_begin(st_event[e].tag);
+      sby_enc_event_begin_ts(st_event[e].tag, st_event[e].ts);
       for (int r = st_event[e].first; r < st_event[e].first + st_event[e].count; r++) begin
         sby_enc_region(st_region[r].ccol, st_region[r].qrow, st_region[r].hitmap, st_region[r].tot);
       end
@@ -259,7 +279,7 @@ module tb_stream_assembler;
   // SLOTS AND BEATS
   function automatic sby_slot_t garbage_slot();
     sby_slot_t slot;
-    slot = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    slot = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     slot.valid = 1'b0;
     slot.ev_start = 1'b0;
     slot.has_region = 1'b0;
@@ -316,6 +336,7 @@ module tb_stream_assembler;
         one.ev_start = 1'b1;
         one.first_in_stream = (it.ev == 0);
         one.tag = TAG_W'(st_event[it.ev].tag);
+        one.ts = TS_W'(st_event[it.ev].ts);
         taken++;
       end
       if (item.size() != 0 && item[0].kind == ITEM_REGION && (taken == 0 || $urandom_range(
@@ -326,7 +347,8 @@ module tb_stream_assembler;
                     st_event[it.ev].first + st_event[it.ev].count - 1);
         taken++;
       end
-      if (item.size() != 0 && item[0].kind == ITEM_END && (taken == 0 || $urandom_range(
+      if (item.size() != 0 && item[0].kind == ITEM_END && (taken == 0 || slots_per_beat > 0 ||
+          $urandom_range(
               0, 2
           ) != 0)) begin
         it = item.pop_front();
@@ -340,7 +362,7 @@ module tb_stream_assembler;
 
     while (slot.size() != 0) begin
       next.fmt = st_fmt;
-      count = $urandom_range(1, BEAT_SLOTS);
+      count = (slots_per_beat > 0) ? slots_per_beat : $urandom_range(1, BEAT_SLOTS);
       for (int k = 0; k < BEAT_SLOTS; k++) begin
         if (k < count && slot.size() != 0) next.slot[k] = slot.pop_front();
         else next.slot[k] = garbage_slot();
@@ -398,6 +420,12 @@ module tb_stream_assembler;
     else if (st_bits % payload_bits(st_fmt) == 1) boundary_hits[st_fmt.chipid_en][1]++;
     else if (st_bits % payload_bits(st_fmt) == payload_bits(st_fmt) - 1)
       boundary_hits[st_fmt.chipid_en][2]++;
+    if (st_fmt.ts_en) begin
+      ts_streams++;
+      if (st_bits % payload_bits(st_fmt) == 0) boundary_ts_hits[0]++;
+      else if (st_bits % payload_bits(st_fmt) == 1) boundary_ts_hits[1]++;
+      else if (st_bits % payload_bits(st_fmt) == payload_bits(st_fmt) - 1) boundary_ts_hits[2]++;
+    end
     if (st_blocks != (st_bits + payload_bits(st_fmt) - 1) / payload_bits(st_fmt)) begin
       fail($sformatf("model gives %0d blocks for %0d bits", st_blocks, st_bits));
     end
@@ -469,11 +497,21 @@ module tb_stream_assembler;
   initial begin
     real out_rate;
     real in_rate;
+    real start_rate;
+    int unsigned seed;
+
+    // Stimulus seed. The draws of this process follow it.
+    if ($value$plusargs("SEED=%d", seed)) begin
+      if (seed == 0) fail("+SEED=0 is not a reproducible seed");
+      $display("seed %0d", seed);
+      void'($urandom(seed));
+    end
 
     beat_valid = 1'b0;
     beat = '0;
     block_ready = 1'b0;
     boundary_hits = '{default: 0};
+    boundary_ts_hits = '{default: 0};
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -508,6 +546,9 @@ module tb_stream_assembler;
         if (boundary_hits[c][t] == 0)
           fail($sformatf("no boundary case %0d with chip ID %0d", t, c));
       end
+    end
+    for (int t = 0; t < 3; t++) begin
+      if (boundary_ts_hits[t] == 0) fail($sformatf("no boundary case %0d with timestamps", t));
     end
 
     // reset in mid-stream, then a beat in the first cycle after it
@@ -554,14 +595,28 @@ module tb_stream_assembler;
     in_rate = real'(in_taken) / real'(in_offered);
     drain();
 
+    // empty events with timestamps, four event starts in every beat: one chunk per cycle
+    clear_rates();
+    slots_per_beat = BEAT_SLOTS;
+    for (int s = 0; s < 40; s++) run_stream(MAX_EPS, EMPTY, -1);
+    drain();
+    slots_per_beat = 0;
+    start_rate = real'(out_blocks) / real'(out_last_cycle - out_first_cycle + 1);
+
     $display("stream_assembler: %0d streams, %0d blocks", streams, blocks_out);
     $display("boundary streams (exact, +1, -1): chip ID off %0d %0d %0d, on %0d %0d %0d",
              boundary_hits[0][0], boundary_hits[0][1], boundary_hits[0][2], boundary_hits[1][0],
              boundary_hits[1][1], boundary_hits[1][2]);
     $display("dense large records: %0.3f blocks per cycle", out_rate);
     $display("dense small records: %0.3f beats taken per cycle offered", in_rate);
+    $display("empty events with timestamps, four starts per beat: %0.3f blocks per cycle",
+             start_rate);
+    $display("streams with timestamps: %0d, boundary streams (exact, +1, -1) %0d %0d %0d",
+             ts_streams, boundary_ts_hits[0], boundary_ts_hits[1], boundary_ts_hits[2]);
     if (out_rate < 0.95) fail($sformatf("chunk rate %0.3f below 0.95", out_rate));
     if (in_rate < 0.90) fail($sformatf("beat rate %0.3f below 0.90", in_rate));
+    if (start_rate < 0.95) fail($sformatf("chunk rate %0.3f below 0.95 with four starts per beat",
+                                          start_rate));
     $display("TEST stream_assembler PASS");
     $finish;
   end

@@ -8,6 +8,8 @@ with plain or binary-tree hit maps and ToT, packs the streams into 64-bit
 blocks and deals them over one to four 1.28 Gb/s lanes.
 
 ```
+ i_hit_or ─► self_trigger ──┐       timestamp (free-running) ─► trigger_mgr, regs
+                            ▼
  i_cmd ─► cmd_decoder ─► trigger_mgr ──(ITAG)──► matrix strobe, 8 x col_seq
                │              ▲ retire
                ▼              │
@@ -28,7 +30,7 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
                └─ read-back ──────────► lane_distributor ◄┘
                                               │
                           lanes 0..3 ◄─ 4 x lane_framer + link_pattern
- power_ctrl: one clock gate per branch (28 branches)
+ power_ctrl: one clock gate per branch (29 branches)
  status_capture: status events registered on the free-running clock
 ```
 
@@ -59,6 +61,15 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
   counter, each after a test-start control block, with format markers at
   the stop and a one-bit error injection. Data, read-back blocks and
   triggers wait behind the stopped deal and leave after the test.
+- A self-triggered mode: the 48 hit-or inputs, masked by column group, make
+  candidates with a dead time of 2 to 255 cycles, each of which strobes the
+  matrix exactly `SELF_TRIG_DELAY` cycles (4 to 1023) after its pulse,
+  through a 1,024-bit delay ring, with its own 8-bit tag. Trigger commands
+  are refused while the mode is on.
+- A 16-bit timestamp counter on the free-running clock, triplicated and
+  loaded by `TIMESTAMP`. Every event records the count of its pulse (or of
+  the crossing a trigger command selects) in the trigger table, and
+  `FORMAT.TIMESTAMP` puts it into the stream after each event's tag.
 - A ToT histogram for calibration: for each region of a 256-region window
   set by `HIST_FIRST`, 16 saturating 12-bit counters of the ToT values of
   the hit pixels that leave in the stream, counted while `HIST_CTRL.ENABLE`
@@ -253,7 +264,9 @@ The formal checks, with their kind, size and depth:
 
 | check | tasks, kind and depth | size |
 |---|---|---|
-| trigger manager | `prove` unbounded (k-induction, depth 3), `reset` bounded at depth 6, `cover` at depth 10, `cover_full` fills all 64 ITAGs and reaches the refusal of the next trigger (depth 68) | full |
+| trigger manager | `prove` unbounded (k-induction, depth 3) with both trigger sources, the refusal of commands while `SELF_TRIG.ENABLE` is set or a self-trigger is due, and the timestamp stored beside the tag; `reset` bounded at depth 6, `cover` at depth 10, `cover_full` fills all 64 ITAGs and reaches the refusal of the next trigger and two refusals in one cycle (depth 68) | full |
+| self-trigger unit | `prove` unbounded (k-induction, depth 2) against a reference built from the ports and a shift register of candidates: the candidate rule with its dead time, exactly one request per candidate exactly in its due cycle and in order, none without a candidate, nothing left after a clearing write or reset, the tag; `spacing` bounded at depth 40 (past two rings): requests at least the dead time apart; `cover` at depth 40 | 32-bit ring for `prove` and `cover`, 16-bit for `spacing` |
+| timestamp counter | `prove` unbounded (pdr) with upsets in one copy, `cover` at depth 8 | full |
 | TMR register | `prove` unbounded (pdr), `cover` at depth 8 | full |
 | lane distributor | `prove` and `readback` unbounded (pdr), `readback` including a format change that reaches the new deal within 5 cycles in which the framers it needs show ready; `track` unbounded (k-induction, depth 3), `cover` at depth 24 | full |
 | command decoder | `prove` unbounded (pdr), `cover` at depth 12 | full |
@@ -494,8 +507,8 @@ or a weakness found, with its reason. No test is in
 - `.ci/run` installs missing tools with apt, but sby, eqy and slang are not
   Debian packages, so a machine without them stops with "required tool ...
   is not available".
-- Later work from the requirements is not built: a self-triggered mode, the
-  aggregation input, parity on the EoC buffers and a fine-time field.
+- Later work from the requirements is not built: the aggregation input,
+  parity on the EoC buffers and a fine-time field.
 - The histogram's formal checks run at 2 rows and 2-bit counters. The
   unbounded proof rests on twelve invariants that name the unit's registers,
   so a rename must be carried into the harness and the bind. In simulation
