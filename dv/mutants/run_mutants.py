@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 # Applies each planted fault of mutants.tsv to a copy of the RTL and runs its test.
 # A mutant is killed when its test fails. A build error or a time-out is no kill.
+# Every row must be killed or proved equivalent, and at most two may be waived,
+# each with a reason.
 import concurrent.futures
 import os
 import re
@@ -12,6 +14,7 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = "dv/mutants/mutants.tsv"
+PROVED = "dv/mutants/equivalent.txt"
 WAIVED = "dv/mutants/waived.txt"
 ACTIVE = "dv/mutants/active_units.txt"
 OUT = os.path.join(ROOT, "build", "mutants")
@@ -70,16 +73,30 @@ def read_rows():
     return rows
 
 
+def read_proved():
+    proved = {}
+    with open(os.path.join(ROOT, PROVED)) as handle:
+        for text in handle:
+            if not text.strip() or text.startswith("#"):
+                continue
+            fields = text.split(None, 2)
+            if len(fields) < 3 or not fields[1].endswith((".eqy", ".ys")):
+                sys.exit(f"mutants: {PROVED} needs 'id proof reason' on every line: {text.strip()}")
+            proved[fields[0]] = fields[1]
+    return proved
+
+
 def read_waived():
     waived = {}
     with open(os.path.join(ROOT, WAIVED)) as handle:
         for text in handle:
             if not text.strip() or text.startswith("#"):
                 continue
-            fields = text.split(None, 2)
-            if len(fields) < 3 or not fields[1].endswith((".eqy", ".ys")):
-                sys.exit(f"mutants: {WAIVED} needs 'id proof reason' on every line: {text.strip()}")
-            waived[fields[0]] = fields[1]
+            fields = text.split(None, 1)
+            if len(fields) < 2 or fields[1].split()[0].endswith((".eqy", ".ys")):
+                sys.exit(f"mutants: {WAIVED} needs 'id reason' on every line, and a proof goes in {PROVED}: "
+                         f"{text.strip()}")
+            waived[fields[0]] = " ".join(fields[1].split())
     return waived
 
 
@@ -309,21 +326,39 @@ def main():
     rows = read_rows()
     if len(sys.argv) > 1:
         rows = [row for row in rows if row["id"] in sys.argv[1:]]
+    proved = read_proved()
     waived = read_waived()
     active = read_active()
     results, notes, problems = [], [], []
+
+    # The rule holds over the whole table, whichever rows this run takes
     if len(waived) > MAX_WAIVED:
         problems.append(f"{len(waived)} mutants waived, at most {MAX_WAIVED} may be")
-    for ident in waived:
-        if ident not in {row["id"] for row in read_rows()}:
-            problems.append(f"{WAIVED} names {ident}, which is not in {TABLE}")
+    table = {row["id"] for row in read_rows()}
+    for ident in sys.argv[1:]:
+        if ident not in table:
+            problems.append(f"{ident} was asked for and is not in {TABLE}")
+    for path, listed in ((PROVED, proved), (WAIVED, waived)):
+        for ident in listed:
+            if ident not in table:
+                problems.append(f"{path} names {ident}, which is not in {TABLE}")
+    for ident in sorted(set(proved) & set(waived)):
+        problems.append(f"{ident} is both proved in {PROVED} and waived in {WAIVED}")
 
+    # A waived row is not run, but its line must still be there
     benches, proofs = {}, []
     for row in rows:
-        if row["id"] in waived:
+        if row["id"] in proved:
             proofs.append(row)
+        elif row["id"] in waived:
+            with open(os.path.join(ROOT, row["file"])) as handle:
+                if line_matches(handle.read().split("\n"), row):
+                    results.append(f"WAIVED {row['id']}: {waived[row['id']]}")
+                else:
+                    results.append(f"GONE {row['id']}: {row['file']}:{row['line']} no longer reads as the row's "
+                                   "old text")
         elif row["test"] not in active:
-            results.append(f"SKIP {row['id']}: {row['test']} is not yet an active mutant test")
+            results.append(f"SKIP {row['id']}: {row['test']} is not an active mutant test, so the row is not run")
         else:
             benches.setdefault(bench_of(row["test"])[0], []).append(row)
 
@@ -338,7 +373,7 @@ def main():
             if placed:
                 pending.add(pool.submit(schema_build, work, top, files, placed))
             pending |= {pool.submit(single, row) for row in rest}
-        pending |= {pool.submit(proof, row, waived[row["id"]]) for row in proofs}
+        pending |= {pool.submit(proof, row, proved[row["id"]]) for row in proofs}
 
         # A schema build queues the runs of its tests with no mutant selected, and the
         # mutant runs of a test follow once that test has passed every seed there.
@@ -386,12 +421,13 @@ def main():
         log(text)
 
     count = {kind: sum(text.startswith(kind + " ") for text in results)
-             for kind in ("KILLED", "EQUIVALENT", "SURVIVED", "TIMEOUT", "BUILD-ERROR", "GONE", "UNPROVED", "SKIP")}
+             for kind in ("KILLED", "EQUIVALENT", "WAIVED", "SURVIVED", "TIMEOUT", "BUILD-ERROR", "GONE", "UNPROVED",
+                          "SKIP")}
     passed = count["KILLED"] + count["EQUIVALENT"]
-    failed = sum(count.values()) - passed - count["SKIP"] + len(problems)
-    log(f"mutants: {count['KILLED']} killed, {count['EQUIVALENT']} proved equivalent, "
+    failed = sum(count.values()) - passed - count["WAIVED"] + len(problems)
+    log(f"mutants: {count['KILLED']} killed, {count['EQUIVALENT']} proved equivalent, {count['WAIVED']} waived, "
         f"{count['SURVIVED']} survived, {count['TIMEOUT']} timed out, {count['BUILD-ERROR']} build errors, "
-        f"{count['GONE']} lines gone, {count['UNPROVED']} proofs failed, {count['SKIP']} not active")
+        f"{count['GONE']} lines gone, {count['UNPROVED']} proofs failed, {count['SKIP']} not run")
     log(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
