@@ -54,37 +54,31 @@ module fv_timestamp
   end
 
   // PROPERTIES
-  // The upset sites are added by the mutate commands of the .sby script: one
-  // bit in each of the three copies.
-  logic first_r = 1'b1;
-  logic live_r = 1'b0;
+  logic live;
 
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-    if (!i_rst_n) begin
-      live_r <= 1'b1;
-    end
-  end
-
-  m_reset_first :
-  assume property (@(posedge i_clk) !first_r || !i_rst_n);
-  m_upset_site :
-  assume property (@(posedge i_clk) i_upset_sel <= UPSET_SEL_W'(UPSET_SITES));
-  m_upset_single :
-  assume property (@(posedge i_clk) !upset || (i_rst_n && !disagree));
+  fv_upset_site #(
+      .UPSET_SEL_W(UPSET_SEL_W),
+      .UPSET_SITES(UPSET_SITES)
+  ) u_upset_site (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_upset_sel(i_upset_sel),
+      .i_disagree (disagree),
+      .o_live     (live)
+  );
 
   a_count :
-  assert property (@(posedge i_clk) !live_r || count == expect_r);
+  assert property (@(posedge i_clk) !live || count == expect_r);
   a_event_ts :
-  assert property (@(posedge i_clk) !live_r || event_ts == expect_r + TS_W'(1) - TS_W'(i_delay));
+  assert property (@(posedge i_clk) !live || event_ts == expect_r + TS_W'(1) - TS_W'(i_delay));
   a_disagree :
-  assert property (@(posedge i_clk) !live_r || disagree == upset_r);
+  assert property (@(posedge i_clk) !live || disagree == upset_r);
 
   c_load_then_count :
-  cover property (@(posedge i_clk) live_r && i_rst_n && count == 16'h1235 && previous_r == 16'h1234);
+  cover property (@(posedge i_clk) live && i_rst_n && count == 16'h1235 && previous_r == 16'h1234);
   c_wrap :
-  cover property (@(posedge i_clk) live_r && i_rst_n && count == '0 && previous_r == '1);
+  cover property (@(posedge i_clk) live && i_rst_n && count == '0 && previous_r == '1);
   c_upset_repaired :
-  cover property (@(posedge i_clk) live_r && upset_r && disagree && count == 16'h00FF);
+  cover property (@(posedge i_clk) live && upset_r && disagree && count == 16'h00FF);
 
 endmodule

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_tmr_copy.sv sby_tmr_reg.sv sby_timestamp.sv fv_timestamp.sv --top fv_timestamp
+read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_tmr_copy.sv sby_tmr_reg.sv sby_timestamp.sv fv_upset_site.sv fv_timestamp.sv --top fv_timestamp
 prep -top fv_timestamp
 flatten
 dffunmap
@@ -26,4 +26,5 @@ mutate -mode inv -module fv_timestamp -cell $driver$u_dut.u_count.u_copy2.value_
 ../../../rtl/sby_tmr_copy.sv
 ../../../rtl/sby_tmr_reg.sv
 ../../../rtl/sby_timestamp.sv
+../common/fv_upset_site.sv
 fv_timestamp.sv

@@ -59,38 +59,32 @@ module fv_tmr_reg #(
 
   // PROPERTIES
 `ifdef FORMAL
-  // The upset sites are added by the mutate commands of the .sby script. An
-  // upset flips the next value of one bit of one copy.
-  logic first_r = 1'b1;
-  logic live_r = 1'b0;
+  logic live;
 
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-    if (!i_rst_n) begin
-      live_r <= 1'b1;
-    end
-  end
-
-  m_reset_first :
-  assume property (@(posedge i_clk) !first_r || !i_rst_n);
-  m_upset_site :
-  assume property (@(posedge i_clk) i_upset_sel <= UPSET_SEL_W'(UPSET_SITES));
-  m_upset_single :
-  assume property (@(posedge i_clk) !upset || (i_rst_n && !disagree));
+  fv_upset_site #(
+      .UPSET_SEL_W(UPSET_SEL_W),
+      .UPSET_SITES(UPSET_SITES)
+  ) u_upset_site (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_upset_sel(i_upset_sel),
+      .i_disagree (disagree),
+      .o_live     (live)
+  );
 
   a_vote :
-  assert property (@(posedge i_clk) !live_r || q == expect_r);
+  assert property (@(posedge i_clk) !live || q == expect_r);
   a_disagree_on_upset :
-  assert property (@(posedge i_clk) !live_r || disagree == upset_r);
+  assert property (@(posedge i_clk) !live || disagree == upset_r);
   a_repair :
-  assert property (@(posedge i_clk) !live_r || !disagree_r || !disagree);
+  assert property (@(posedge i_clk) !live || !disagree_r || !disagree);
   a_write_all :
-  assert property (@(posedge i_clk) !live_r || !clean_write_r || (q == wd_r && !disagree));
+  assert property (@(posedge i_clk) !live || !clean_write_r || (q == wd_r && !disagree));
 
   c_upset :
-  cover property (@(posedge i_clk) live_r && upset_r && disagree && i_we);
+  cover property (@(posedge i_clk) live && upset_r && disagree && i_we);
   c_write :
-  cover property (@(posedge i_clk) live_r && clean_write_r && q != RESET);
+  cover property (@(posedge i_clk) live && clean_write_r && q != RESET);
 `else
   // Simulation has no upset sites, so the copies always agree.
   a_vote :

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_tmr_copy.sv sby_tmr_reg.sv fv_tmr_reg.sv --top fv_tmr_reg
+read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_tmr_copy.sv sby_tmr_reg.sv fv_upset_site.sv fv_tmr_reg.sv --top fv_tmr_reg
 prep -top fv_tmr_reg
 flatten
 dffunmap
@@ -34,4 +34,5 @@ mutate -mode inv -module fv_tmr_reg -cell $driver$u_dut.u_copy2.value_r -port D 
 ../../../rtl/sby_pkg.sv
 ../../../rtl/sby_tmr_copy.sv
 ../../../rtl/sby_tmr_reg.sv
+../common/fv_upset_site.sv
 fv_tmr_reg.sv
