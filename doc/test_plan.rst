@@ -1306,6 +1306,21 @@ which a load of V is held).
      - serializers held for 500 cycles and more, a pulse every five cycles
      - 64 in flight, the later self-triggers refused with their hits absent,
        ``TRIG_REFUSED`` equal to the missing strobes
+   * - ``top_st_ring_depth``
+     - delay 1023, 100 pulses 12 cycles apart, then 330 pulses three cycles
+       apart (seed 2 at four lanes in tree mode)
+     - at least 80 and then 300 candidates waiting at once in the testbench
+       rules, every pulse a candidate that strobes in P + D or is refused
+       with 64 in flight
+   * - ``top_st_refuse_retire``
+     - as ``top_refuse_retire`` with self-triggers: 64 pulses three cycles
+       apart with the oldest event held by its status answer on ccol 20, the
+       retirement time measured with ``IN_FLIGHT`` reads, then a 65th pulse
+       decided from two cycles before to two after the retirement edge
+     - 64 read in flight before the answer; the 65th accepted when the
+       retirement is at an earlier edge and refused when it is at the edge
+       that ends its decision cycle or later; ``TRIG_REFUSED`` equal to the
+       refusals
    * - ``top_st_enable_clear_pulse``
      - gating on, delay 4 and 128: ENABLE cleared with a pulse in W - 4 to
        W + 1, the branch checked off, ENABLE set again with no pulse, or with
@@ -1315,6 +1330,30 @@ which a load of V is held).
        self-trigger branch off from W + 4 until the next write; no strobe
        without a new pulse; the pulses in W - 1 and W ignored and the one in
        W + 1 strobed, so no dead time was left; the pending candidate dropped
+   * - ``top_st_enable_clear_in_flight``
+     - 26 self-triggers behind held lanes, then a command, a write that
+       clears ENABLE and a command; pulses due in W - 11, W and W + 33, and
+       in W - 1, W + 1 and W + 6; five more commands, then ENABLE set and
+       one pulse
+     - the command before the write refused and the one after it accepted;
+       the candidates due by W strobed and the later one dropped; the events
+       in trigger order, self-triggers with tags 0 to 25, the commands, and
+       the last self-trigger with tag 26
+   * - ``top_st_write_unchanged``
+     - delay 100, dead time 60, a pulse in every cycle from W - 130 to
+       W + 129 around a write of SELF_TRIG, SELF_TRIG_DELAY and
+       SELF_TRIG_DEAD with the values they hold, and around a TIMESTAMP
+       write
+     - for the three registers, the candidates due after W dropped, the
+       pulses in W - 1 and W ignored and W + 1 the next candidate; for the
+       TIMESTAMP write the train's candidates kept, with the loaded count
+   * - ``top_st_delay_write_due``
+     - SELF_TRIG_DELAY written from 100 to 40, 40 to 100, 1023 to 4 and 4
+       to 1023, each with a candidate due in W - 1, W or W + 1, an earlier
+       candidate and a pulse in W + 1
+     - the candidates due by W strobe in P + D0, the one due in W with the
+       timestamp C(P) + D0 - D1, the one due in W + 1 dropped, the pulse in
+       W + 1 strobed in P + D1; every event's tag is its index
    * - ``top_st_cmd_refused``
      - trigger commands with ENABLE set, alone and decided in the due cycle
        of a self-trigger; 64 in flight behind held lanes and twice a command
@@ -1386,6 +1425,14 @@ which a load of V is held).
      - TIMESTAMP reads the count on both sides, the copies rewritten from
        the vote, SEU_CORRECTED one more for each, the event's timestamp
        unchanged
+   * - ``top_st_upset_meets_load``
+     - one copy of the counter flipped in the cycle before, in and after the
+       edge that loads a TIMESTAMP write, and one copy of the timestamp
+       entry of ITAG 5 flipped around the decision of the self-trigger that
+       takes it
+     - the copies equal, SEU_CORRECTED one more for each upset, TIMESTAMP
+       reads the loaded count, and every event has the timestamp of the
+       loaded count
 
 .. list-table::
    :header-rows: 1

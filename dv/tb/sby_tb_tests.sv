@@ -1638,6 +1638,7 @@ module sby_tb_tests (
     send_triggers(8, 3, 10);
     finish_checks();
     check_timestamps("upsets");
+    st_report_latency();
   endtask
 
   // BINARY-TREE AGAINST PLAIN EVENT SIZE

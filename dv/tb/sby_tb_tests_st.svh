@@ -382,6 +382,53 @@
              sb.st_candidates.size());
   endtask
 
+  // DELAY RING DEEPER THAN THE TRIGGER TABLE
+  // At the delay 1023, pulses 12 cycles apart put about 85 candidates in the
+  // ring at once, more than the 64 triggers the table holds, and a train at
+  // the dead-time spacing of three cycles puts about 330 there. Every
+  // candidate must fall due in its own cycle and strobe in P + D, or be
+  // refused with 64 in flight.
+  task automatic test_st_ring_depth();
+    /*verilator no_inline_task*/
+    int spacings[] = '{12, ST_DEAD_MIN + 1};
+    int counts[] = '{100, 330};
+    int minimum[] = '{80, 300};
+    int first;
+    int most;
+    longint expected[$];
+    longint at;
+    st_plusargs();
+    st_setup(ST_DELAY_MAX, ST_DEAD_MIN);
+    foreach (spacings[s]) begin
+      first = sb.st_candidates.size();
+      expected.delete();
+      most = 0;
+      at = cycle + 8;
+      for (int i = 0; i < counts[s]; i++) begin
+        while (at - cycle > 100) begin
+          @(negedge i_clk);
+          if (sb.st_pending_decision.size() > most) most = sb.st_pending_decision.size();
+        end
+        st_hits_at(at, st_random_hits(1e-5));
+        expected.push_back(at);
+        at += longint'(spacings[s]);
+      end
+      while (cycle < at + longint'(ST_DELAY_MAX)) begin
+        @(negedge i_clk);
+        if (sb.st_pending_decision.size() > most) most = sb.st_pending_decision.size();
+      end
+      st_drain();
+      st_expect_candidates(first, expected, $sformatf("pulses %0d cycles apart", spacings[s]));
+      st_expect_strobes(first, ST_DELAY_MAX, $sformatf("pulses %0d cycles apart", spacings[s]));
+      if (most < minimum[s])
+        tb_fail($sformatf("at most %0d candidates waited at once, the stimulus needs %0d", most,
+                          minimum[s]));
+      $display("pulses %0d cycles apart: up to %0d candidates waiting, %0d refused so far",
+               spacings[s], most, sb.st_refused_count);
+    end
+    st_finish();
+  endtask
+
   task automatic run_st_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -393,6 +440,7 @@
       "st_delay_range": test_st_delay_range();
       "st_burst_delay_max": test_st_burst_delay_max();
       "st_stall_refusals": test_st_stall_refusals();
+      "st_ring_depth": test_st_ring_depth();
       default: found = 1'b0;
     endcase
   endtask

@@ -661,6 +661,7 @@
     for (int ev = sb.accepted.size() - 3; ev < sb.accepted.size(); ev++)
       if (sby_dec_get_event_ts(ev) != -1)
         tb_fail($sformatf("event %0d carries a timestamp with FORMAT.TIMESTAMP clear", ev));
+    st_report_latency();
   endtask
 
   // SELF-TRIGGERS MEETING A CLEAR
@@ -1079,6 +1080,440 @@
     st_enable(0);
   endtask
 
+  // SELF-TRIGGERS IN FLIGHT WHEN ENABLE IS CLEARED
+  // Self-triggers wait behind held lanes when a write clears ENABLE. A
+  // command decided before the write is refused and one decided after it is
+  // accepted, behind the self-triggers in trigger order. Of the pending
+  // candidates, the one due in W strobes in W + 1 and a later one is dropped
+  // without stepping the tag counter, so the next self-trigger after ENABLE
+  // is set again carries the next tag.
+  task automatic test_st_enable_clear_in_flight();
+    /*verilator no_inline_task*/
+    localparam int DELAY = 64;
+    longint last;
+    longint held;
+    longint decided;
+    longint pulse;
+    int refused_before;
+    int refused;
+    int self_count = 0;
+    int first_command_tag;
+    int commands = 0;
+    int tag;
+    int truncated;
+    int regions;
+    int stream;
+    int first;
+
+    st_more_begin(DELAY, 4);
+    counter_value(ADDR_TRIG_REFUSED, refused_before);
+    ser_hold = 1;
+    for (int i = 0; i < 24; i++) begin
+      pulse = cycle + 10;
+      st_hits_at(pulse, st_random_hits(1e-4));
+      expect_self_trigger(pulse, DELAY);
+      self_count++;
+      wait_cycles(9);
+    end
+    st_wait_due();
+
+    // Command, ENABLE clear, command
+    first_command_tag = ST_ACCEPTED_TAG + accepted_tag % 32;
+    wait_empty_queue();
+    cmd_idle(100);
+    cmd_trigger(ST_REFUSED_TAG + refused_tag++ % 32);
+    cmd_write(ADDR_SELF_TRIG, ST_ALL_GROUPS);
+    cmd_trigger(ST_ACCEPTED_TAG + accepted_tag++ % 32);
+    queue_end(last);
+    held = last - 1;
+    decided = last + 1;
+    expected_strobes.push_back(decided + 1);
+    ts_strobe.push_back(decided + 1);
+    ts_expected.push_back(event_ts(decided, DELAY));
+    commands++;
+
+    // Pending at the write: due in W - 11 and W kept, due in W + 33 dropped.
+    // The pulses in W - 1, W + 1 and W + 6 are ignored.
+    pulse = held - DELAY - 10;
+    st_pulse_at(pulse, 1 + test_rng.below(MATRIX_CCOLS));
+    expect_self_trigger(pulse, DELAY);
+    pulse = held - DELAY + 1;
+    st_pulse_at(pulse, 1 + test_rng.below(MATRIX_CCOLS));
+    expect_self_trigger(pulse, DELAY);
+    self_count += 2;
+    st_pulse_at(held - 30, 1 + test_rng.below(MATRIX_CCOLS));
+    st_pulse_at(held - 1, 1 + test_rng.below(MATRIX_CCOLS));
+    st_pulse_at(held + 1, 1 + test_rng.below(MATRIX_CCOLS));
+    st_pulse_at(held + 6, 1 + test_rng.below(MATRIX_CCOLS));
+    wait_until(held + DELAY + 40);
+
+    // More commands while the self-triggers still wait
+    for (int i = 0; i < 5; i++) begin
+      accepted_command(3 + test_rng.below(20), DELAY);
+      commands++;
+    end
+    wait_cmds();
+    wait_cycles(50);
+    check_strobes(0, cycle, $sformatf("ENABLE cleared in cycle %0d with self-triggers in flight", held));
+    ser_hold = 0;
+    st_drain();
+    counter_value(ADDR_TRIG_REFUSED, refused);
+    if (refused - refused_before != 1)
+      tb_fail($sformatf("TRIG_REFUSED counts %0d around the ENABLE clear, expected the one command",
+                        refused - refused_before));
+
+    // ENABLE set again
+    st_enable(1'b1);
+    pulse = cycle + 10;
+    st_pulse_at(pulse, 1 + test_rng.below(MATRIX_CCOLS));
+    expect_self_trigger(pulse, DELAY);
+    st_finish();
+    check_strobes(0, cycle, "whole test");
+    check_timestamps("ENABLE cleared with self-triggers in flight");
+
+    // Self-triggers, then the commands, then the last self-trigger
+    if (sby_dec_num_events() != self_count + commands + 1)
+      tb_fail($sformatf("%0d events, expected %0d self-triggers and %0d commands",
+                        sby_dec_num_events(), self_count + 1, commands));
+    for (int ev = 0; ev < sby_dec_num_events(); ev++) begin
+      int expected;
+      sby_dec_get_event(ev, tag, truncated, regions, stream, first);
+      if (ev < self_count) expected = ev;
+      else if (ev < self_count + commands)
+        expected = ST_ACCEPTED_TAG + (first_command_tag - ST_ACCEPTED_TAG + ev - self_count) % 32;
+      else expected = self_count;
+      if (tag != expected)
+        tb_fail($sformatf("event %0d carries tag 0x%02h, expected 0x%02h", ev, tag, expected));
+    end
+  endtask
+
+  // WRITES THAT LEAVE THE VALUE UNCHANGED
+  // Under a pulse train, a write of SELF_TRIG, SELF_TRIG_DELAY or
+  // SELF_TRIG_DEAD with the value it already holds clears the unit: pending
+  // candidates not due by W are dropped, the dead time ends and W + 1 is the
+  // next candidate. A TIMESTAMP write in the same place clears nothing.
+  task automatic test_st_write_unchanged();
+    /*verilator no_inline_task*/
+    localparam int DELAY = 100;
+    localparam int DEAD = 60;
+    localparam int TRAIN = 260;
+    int addrs[] = '{ADDR_SELF_TRIG, ADDR_SELF_TRIG_DELAY, ADDR_SELF_TRIG_DEAD, ADDR_TIMESTAMP};
+    int values[] = '{ST_ALL_GROUPS | ST_ENABLE, DELAY, DEAD, 0};
+    longint held;
+    longint start;
+    longint from;
+    longint dead_until;
+    bit clears;
+    int strobes;
+    string summary = "";
+
+    st_more_begin(DELAY, DEAD);
+    foreach (addrs[a]) begin
+      clears = addrs[a] != ADDR_TIMESTAMP;
+      if (!clears) values[a] = test_rng.below(ST_COUNT_MOD);
+      from = cycle;
+      strobes = expected_strobes.size();
+      place_write(addrs[a], values[a], 150, held);
+      start = held - 130;
+      st_pulse_train(start, TRAIN);
+
+      dead_until = -1_000_000;
+      for (longint p = start; p < start + TRAIN; p++) begin
+        if (clears && (p == held - 1 || p == held)) continue;
+        if (clears && p == held + 1) dead_until = -1_000_000;
+        if (p <= dead_until) continue;
+        dead_until = p + DEAD;
+        if (clears && p < held - 1 && p + DELAY - 1 > held) continue;
+        expect_self_trigger(p, DELAY);
+      end
+      wait_until(start + TRAIN + DELAY + 20);
+      check_strobes(from, cycle, $sformatf("write of 0x%04h to 0x%02h under a pulse train",
+                                           values[a], addrs[a]));
+      summary = {summary, $sformatf(" 0x%02h: %0d strobes;", addrs[a],
+                                    expected_strobes.size() - strobes)};
+    end
+    reg_expect(ADDR_SELF_TRIG, ST_ALL_GROUPS | ST_ENABLE, "after the writes");
+    st_finish();
+    check_strobes(0, cycle, "whole test");
+    check_timestamps("unchanged writes");
+    $display("writes under a pulse train:%s", summary);
+  endtask
+
+  // SELF_TRIG_DELAY CHANGED WITH A SELF-TRIGGER DUE IN W
+  // With the old delay D0 and the new D1, a candidate due in W - 1 is decided
+  // with D0 and one due in W with D1, so its timestamp is C(P) + D0 - D1,
+  // and both strobe in P + D0. One due in W + 1 is dropped and does not step
+  // the tag counter, so every event's tag is its index.
+  task automatic test_st_delay_write_due();
+    /*verilator no_inline_task*/
+    int olds[] = '{100, 40, ST_DELAY_MAX, ST_DELAY_MIN};
+    int news[] = '{40, 100, ST_DELAY_MIN, ST_DELAY_MAX};
+    int offsets[] = '{-1, 0, 1};
+    longint held;
+    longint pulse;
+    longint due;
+    longint from;
+    int tag;
+    int truncated;
+    int regions;
+    int stream;
+    int first;
+
+    st_more_begin(olds[0], ST_DEAD_MIN);
+    foreach (olds[d]) begin
+      foreach (offsets[k]) begin
+        reg_write(ADDR_SELF_TRIG_DELAY, olds[d]);
+        st_matrix(1'b1, olds[d]);
+        wait_cycles(10);
+        from = cycle;
+        place_write(ADDR_SELF_TRIG_DELAY, news[d], olds[d] + 30, held);
+
+        // An earlier candidate, the one due near W, and one after W
+        pulse = held + longint'(offsets[k]) - longint'(olds[d]) - 9;
+        st_pulse_at(pulse, 1 + test_rng.below(MATRIX_CCOLS));
+        expect_self_trigger(pulse, olds[d]);
+        pulse = held + longint'(offsets[k]) - longint'(olds[d]) + 1;
+        due = pulse + longint'(olds[d]) - 1;
+        st_pulse_at(pulse, 1 + test_rng.below(MATRIX_CCOLS));
+        if (due <= held) begin
+          expected_strobes.push_back(pulse + longint'(olds[d]));
+          ts_strobe.push_back(pulse + longint'(olds[d]));
+          ts_expected.push_back(event_ts(due, (due == held) ? news[d] : olds[d]));
+        end
+        pulse = held + 1;
+        st_pulse_at(pulse, 1 + test_rng.below(MATRIX_CCOLS));
+        expect_self_trigger(pulse, news[d]);
+
+        // The matrix latency follows once the strobes of D0 are past
+        wait_until(held + 2);
+        st_matrix(1'b1, news[d]);
+        wait_until(held + longint'(news[d]) + 20);
+        check_strobes(from, cycle, $sformatf("SELF_TRIG_DELAY %0d to %0d, due in W + (%0d)", olds[d],
+                                             news[d], offsets[k]));
+      end
+    end
+    st_finish();
+    check_strobes(0, cycle, "whole test");
+    check_timestamps("SELF_TRIG_DELAY written with a self-trigger due");
+    for (int ev = 0; ev < sby_dec_num_events(); ev++) begin
+      sby_dec_get_event(ev, tag, truncated, regions, stream, first);
+      if (tag != ev % 256)
+        tb_fail($sformatf("self-trigger %0d carries tag 0x%02h", ev, tag));
+    end
+    st_expect_no_refusal("delay write");
+  endtask
+
+  // 65TH SELF-TRIGGER MEETING A RETIREMENT
+  // As refuse_retire, with self-triggers. The oldest of 64 events is held by
+  // its status answer on ccol 20, and the time from that answer to the
+  // first retirement is taken from IN_FLIGHT reads. The 65th self-trigger,
+  // decided in cycle t, is refused when the retirement is at the edge that
+  // ends cycle t or later, because a retirement in its own cycle does not
+  // rescue it.
+  localparam int RETIRE_DELAY = 100;
+  localparam longint RETIRE_FIRST = 20;  // first pulse, after the trial start
+
+  // Reads whose last symbol lands in the given cycle
+  task automatic place_read(int addr, longint last_symbol);
+    /*verilator no_inline_task*/
+    longint now;
+    longint last;
+    wait_empty_queue();
+    queue_end(now);
+    if (last_symbol - now < 3)
+      tb_fail($sformatf("a read cannot end in cycle %0d from cycle %0d", last_symbol, now));
+    cmd_idle(int'(last_symbol - now) - 3);
+    cmd_read(addr);
+    queue_end(last);
+    if (last != last_symbol)
+      tb_fail($sformatf("read placed for cycle %0d ends in %0d", last_symbol, last));
+  endtask
+
+  function automatic longint retire_pulse(longint start, int i);
+    /*verilator no_inline_task*/
+    return start + RETIRE_FIRST + 3 * longint'(i);
+  endfunction
+
+  task automatic st_retire_trial(longint answer_at, longint early_at, longint late_at,
+                                 bit extra, output int outcome, output int early_value,
+                                 output int late_value);
+    /*verilator no_inline_task*/
+    longint start;
+    int first_index;
+    int first_id;
+    int reads = 0;
+    sby_tb_hit_set hits;
+
+    wait_empty_queue();
+    wait_cycles(4);
+    first_index = sb.accepted.size();
+    first_id = sb.next_read_id;
+    start = cycle;
+    hold_status_use = first_index;
+    hold_status_ccol = 20;
+    hold_status_until = start + answer_at;
+    for (int i = 0; i < TRIGGERS_IN_FLIGHT + int'(extra); i++) begin
+      hits = new();
+      hits.add_hit(1 + (i * 7) % MATRIX_CCOLS, i, i % 16, 1 + i % 15);
+      st_hits_at(retire_pulse(start, i), hits);
+      if (i < TRIGGERS_IN_FLIGHT) expected_strobes.push_back(retire_pulse(start, i) + RETIRE_DELAY);
+    end
+    if (early_at >= 0) begin
+      place_read(ADDR_IN_FLIGHT, start + early_at - 1);
+      reads++;
+    end
+    if (late_at >= 0) begin
+      place_read(ADDR_IN_FLIGHT, start + late_at - 1);
+      reads++;
+    end
+    wait_until(retire_pulse(start, TRIGGERS_IN_FLIGHT) + RETIRE_DELAY + 10);
+    wait_until(start + answer_at + 2);
+    hold_status_use = -1;
+    for (int i = 0; i < TRIGGERS_IN_FLIGHT; i++)
+      if (!strobe_seen(retire_pulse(start, i) + RETIRE_DELAY))
+        tb_fail($sformatf("self-trigger %0d of 64 gave no strobe", i));
+    outcome = extra ? int'(strobe_seen(retire_pulse(start, TRIGGERS_IN_FLIGHT) + RETIRE_DELAY)) : -1;
+    if (outcome == 1) expected_strobes.push_back(retire_pulse(start, TRIGGERS_IN_FLIGHT) + RETIRE_DELAY);
+    st_drain();
+    if (sb.next_read_id < first_id + reads) tb_fail("not every IN_FLIGHT read was decoded");
+    early_value = (early_at >= 0) ? sb.read_value[first_id] : -1;
+    late_value = (late_at >= 0) ? sb.read_value[first_id+reads-1] : -1;
+    if (early_at >= 0 && sb.read_cmd_cycle[first_id] + 1 != start + early_at)
+      tb_fail($sformatf("IN_FLIGHT read sampled in cycle %0d, placed for %0d",
+                        sb.read_cmd_cycle[first_id] + 1, start + early_at));
+    if (late_at >= 0 && sb.read_cmd_cycle[first_id+reads-1] + 1 != start + late_at)
+      tb_fail($sformatf("IN_FLIGHT read sampled in cycle %0d, placed for %0d",
+                        sb.read_cmd_cycle[first_id+reads-1] + 1, start + late_at));
+  endtask
+
+  task automatic test_st_refuse_retire();
+    /*verilator no_inline_task*/
+    localparam longint CAL_ANSWER = 330;
+    longint decided = retire_pulse(0, TRIGGERS_IN_FLIGHT) + RETIRE_DELAY - 1;
+    int latency = 0;
+    bit found = 0;
+    int outcome;
+    int early_value;
+    int late_value;
+    int refused_before;
+    int refused;
+    int expected_refused = 0;
+    string pattern = "";
+
+    reg_write(ADDR_LANES, 2);
+    reg_write(ADDR_COL_TIMEOUT, 255);
+    st_more_begin(RETIRE_DELAY, ST_DEAD_MIN);
+    counter_value(ADDR_TRIG_REFUSED, refused_before);
+
+    // Retirement after the held answer
+    for (int distance = 0; distance <= 40 && !found; distance++) begin
+      st_retire_trial(CAL_ANSWER, CAL_ANSWER - 6, CAL_ANSWER + longint'(distance), 1'b0, outcome,
+                      early_value, late_value);
+      if (early_value != TRIGGERS_IN_FLIGHT)
+        tb_fail($sformatf("IN_FLIGHT reads %0d with 64 self-triggers held", early_value));
+      if (late_value < TRIGGERS_IN_FLIGHT) begin
+        found = 1;
+        latency = distance - 1;
+      end
+    end
+    if (!found) tb_fail("no retirement within 40 cycles of the held status answer");
+    $display("first retirement at the edge that ends cycle answer + %0d", latency);
+
+    // The 65th self-trigger is decided in cycle start + decided
+    for (int delta = -2; delta <= 2; delta++) begin
+      st_retire_trial(decided + longint'(delta) - longint'(latency), -1, -1, 1'b1, outcome,
+                      early_value, late_value);
+      pattern = {pattern, $sformatf(" %0d %s;", delta, outcome ? "accepted" : "refused")};
+      if (outcome == 0) expected_refused++;
+      if (outcome != (delta < 0 ? 1 : 0))
+        tb_fail($sformatf(
+                "65th self-trigger %s with the retirement %0d edge(s) after its decision cycle",
+                outcome ? "accepted" : "refused",
+                delta
+                ));
+    end
+    $display("65th self-trigger against the retirement edge (edges after the decision):%s", pattern);
+    counter_value(ADDR_TRIG_REFUSED, refused);
+    if (refused - refused_before != expected_refused)
+      tb_fail($sformatf("TRIG_REFUSED counts %0d for %0d refused self-triggers",
+                        refused - refused_before, expected_refused));
+    st_finish();
+    check_strobes(0, cycle, "whole test");
+  endtask
+
+  // UPSETS MEETING A TIMESTAMP LOAD AND A TABLE WRITE
+  // One copy of the counter is flipped for one edge in the cycle before, in
+  // and after the edge that loads a TIMESTAMP write, and one copy of the
+  // timestamp entry of ITAG 5 likewise around the decision of the
+  // self-trigger that takes that entry. Whichever edge writes, the written
+  // value must reach all three copies, SEU_CORRECTED must count exactly one,
+  // and the counter and the event's timestamp must be those of the load.
+  task automatic test_st_upset_meets_load();
+    localparam int DELAY = 64;
+    int offsets[] = '{-1, 0, 1};
+    longint held;
+    longint pulse;
+    longint due;
+    int seu_before;
+    int seu;
+    int value;
+
+    st_more_begin(DELAY, ST_DEAD_MIN);
+    foreach (offsets[o]) begin
+      // Counter copy near the load, with the load edge at the end of W - 1
+      counter_value(ADDR_SEU_CORRECTED, seu_before);
+      value = test_rng.below(ST_COUNT_MOD);
+      place_write(ADDR_TIMESTAMP, value, 20, held);
+      pulse = held + 5;
+      st_pulse_at(pulse, 1 + test_rng.below(MATRIX_CCOLS));
+      expect_self_trigger(pulse, DELAY);
+      wait_until(held - 2 + longint'(offsets[o]));
+`ifndef SBY_NETLIST
+      upset_count_copy(16'h2104);
+      wait_cycles(4);
+      if (!count_copies_agree())
+        tb_fail($sformatf("counter copies differ after an upset %0d cycle(s) from a load",
+                          offsets[o]));
+`endif
+      check_timestamp_read($sformatf("after a load of 0x%04h with an upset %0d cycle(s) from it",
+                                     value, offsets[o]));
+      counter_value(ADDR_SEU_CORRECTED, seu);
+      if (seu - seu_before != 1)
+        tb_fail($sformatf("SEU_CORRECTED +%0d for a counter upset %0d cycle(s) from a load",
+                          seu - seu_before, offsets[o]));
+      st_wait_due();
+
+      // Table entry of ITAG 5 near its write
+      while (sb.next_itagl % TRIGGERS_IN_FLIGHT != 5) begin
+        pulse = cycle + 6;
+        st_pulse_at(pulse, 1 + test_rng.below(MATRIX_CCOLS));
+        expect_self_trigger(pulse, DELAY);
+        wait_until(pulse + DELAY + 2);
+      end
+      counter_value(ADDR_SEU_CORRECTED, seu_before);
+      pulse = cycle + 10;
+      due = pulse + DELAY - 1;
+      st_hits_at(pulse, st_random_hits(1e-4));
+      expect_self_trigger(pulse, DELAY);
+      wait_until(due - 1 + longint'(offsets[o]));
+`ifndef SBY_NETLIST
+      upset_entry_copy(16'h0420);
+      wait_cycles(4);
+      if (!entry_copies_agree())
+        tb_fail($sformatf("timestamp entry copies differ after an upset %0d cycle(s) from its write",
+                          offsets[o]));
+`endif
+      counter_value(ADDR_SEU_CORRECTED, seu);
+      if (seu - seu_before != 1)
+        tb_fail($sformatf("SEU_CORRECTED +%0d for an entry upset %0d cycle(s) from its write",
+                          seu - seu_before, offsets[o]));
+      st_drain();
+    end
+    st_finish();
+    check_strobes(0, cycle, "whole test");
+    check_timestamps("upsets near loads and table writes");
+  endtask
+
   task automatic run_st_more_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1092,6 +1527,11 @@
       "st_link_test": test_st_link_test();
       "st_reset_mid_run": test_st_reset_mid_run();
       "st_power_low_occ": test_st_power_low_occ();
+      "st_enable_clear_in_flight": test_st_enable_clear_in_flight();
+      "st_write_unchanged": test_st_write_unchanged();
+      "st_delay_write_due": test_st_delay_write_due();
+      "st_refuse_retire": test_st_refuse_retire();
+      "st_upset_meets_load": test_st_upset_meets_load();
       default: found = 1'b0;
     endcase
   endtask
