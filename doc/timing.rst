@@ -122,7 +122,7 @@ whole-unit margin of 0.4 ns, with which its layout passed.
 in ``rtl/sby_top.sv``, with or without logic on either side. A clock request
 that passes the OR of a shared branch is checked from the unit that drives
 it. ``make unit-timing`` fails when a connection breaks the rule. For the
-current RTL it checks 123 connections, 119 of them at the default pair and the
+current RTL it checks 138 connections, 134 of them at the default pair and the
 three view connections and the pop at 0.6 and 0.5 ns, and every one holds.
 
 The ports of ``sby_top`` lie outside that check. The block's own inputs
@@ -141,7 +141,7 @@ is registered when it reaches only flops. ``syn/port_budgets.py`` then walks the
 ``rtl/sby_top.sv`` and lists every connection that is combinational in both
 units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
 both and fails when a pair leaves less than the margin. For the current RTL it
-lists 54 connections. Those of the ToT histogram are given in `Connections of
+lists 58 connections. Those of the ToT histogram are given in `Connections of
 the ToT histogram`_, and the others are grouped below by budget.
 
 .. list-table::
@@ -507,10 +507,10 @@ an OR in ``sby_top``.
      - 10.5
      - 1.0
 
-These budgets were set by the rules of `Port budgets`_ and have not been
-through ``make unit-timing``, whose unit list does not yet hold
-``sby_self_trigger`` and ``sby_timestamp``. The connection counts given above
-were measured without them.
+These budgets were set by the rules of `Port budgets`_. In ``make
+unit-timing`` the self-trigger unit keeps +5.75 ns after sizing and the
+timestamp counter +1.16 ns (on ``i_delay`` to ``o_event_ts``), and every
+connection above fits its pair of budgets.
 
 How unit results compose
 ------------------------
@@ -557,45 +557,50 @@ sizing the reset is buffered and timed like any other input.
      - ``i_pop`` to the registered empty flag
      - 2,791
    * - ``sby_lane_distributor``
-     - +0.400
-     - +1.447
+     - +0.507
+     - +1.186
      - ``i_rst_n`` to ``o_lane_pd``
-     - 173
+     - 174
    * - ``sby_power_ctrl``
      - +0.576
-     - +0.574
+     - +0.576
      - ``i_req`` to the enable of a clock gate
-     - 6
+     - 7
    * - ``sby_lane_framer``
      - +0.732
      - +0.565
      - ``i_valid`` to ``o_clk_req``
      - 231
+   * - ``sby_event_builder``
+     - +1.056
+     - +1.025
+     - ``i_ent`` (an ITAGL bit) to ``o_pop``
+     - 2,113
    * - ``sby_regs``
-     - +1.069
-     - +0.779
+     - +1.134
+     - +0.841
      - ``i_addr`` to ``o_hist_rd``
-     - 208
+     - 232
+   * - ``sby_timestamp``
+     - +1.155
+     - +1.081
+     - ``i_delay`` to ``o_event_ts``
+     - 9
    * - ``sby_skid_buffer``
      - +1.161
      - +1.161
      - ``i_ready`` to a flop
      - 1
-   * - ``sby_event_builder``
-     - +1.263
-     - +1.120
-     - ``i_ent`` (an ITAGL bit) to ``o_pop``
-     - 1,971
+   * - ``sby_trigger_mgr``
+     - +1.287
+     - +0.820
+     - flop to ``o_in_flight``
+     - 2,168
    * - ``sby_tot_packer``
      - +1.301
      - +1.277
      - ``i_ready`` to ``o_ready``
-     - 504
-   * - ``sby_trigger_mgr``
-     - +1.370
-     - +1.077
-     - flop to ``o_in_flight``
-     - 824
+     - 513
    * - ``sby_tot_hist``
      - +1.713
      - +1.713
@@ -610,27 +615,32 @@ sizing the reset is buffered and timed like any other input.
      - +3.291
      - +3.277
      - ``i_ready`` to ``o_ready``
-     - 430
+     - 447
    * - ``sby_col_seq``
      - +3.430
      - +3.067
      - ``i_cfg_timeout`` to ``o_abort``
      - 241
    * - ``sby_status_capture``
-     - +3.591
-     - +3.591
+     - +3.574
+     - +3.574
      - ``i_hit_limit_trunc`` to the ``o_any`` flop
      - 8
    * - ``sby_stream_assembler``
-     - +4.158
-     - +4.004
+     - +3.979
+     - +3.283
      - ``i_ready`` to ``o_ready``
-     - 3,276
+     - 4,002
+   * - ``sby_self_trigger``
+     - +5.745
+     - +5.808
+     - ``i_cfg`` (the delay) to the ring's word flops
+     - 808
    * - ``sby_block_splitter``
-     - +5.650
-     - +5.697
+     - +5.819
+     - +5.689
      - ``i_ready`` to ``o_ready``
-     - 36
+     - 33
 
 All 16 units meet 12.5 ns after sizing, and every connection in the list
 above leaves the margin. The two sides of the view and pop loop
@@ -648,9 +658,11 @@ their 5.5 ns. In the buffer's layout the unit's clock latency adds about
 smallest slacks sit on ports with tight budgets rather than on paths inside
 a unit.
 
-The event builder's path from the view to the pop has 6.0 ns. It shows
-+1.120 ns before sizing and +1.263 ns after, where the repair only buffers
-for fanout. The select used to run the next event's walk after the head
+The event builder's path from the view to the pop has 6.0 ns. On the
+release candidate it showed +1.120 ns before sizing and +1.263 ns after,
+where the repair only buffers for fanout. With the timestamp field of the
+self-triggered mode in the event-start items it shows +1.025 ns and
++1.056 ns. The select used to run the next event's walk after the head
 walk, from the head walk's total, so the pop waited for two walks in series
 (23 cells of the weakest drive, -0.251 ns before sizing and +0.236 ns after).
 The next walk now picks for each start it can have, beside the head walk, and

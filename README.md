@@ -164,9 +164,9 @@ testbenches.
 | Event builder and the eight EoC buffers (without SRAM) | 132,859 cells (24,497 and 108,362), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (24,550 buffers), before placement | +3.77 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.40 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 1,881 = 3 x 627 protected bits (the histogram's ENABLE, HIST_FIRST and HIST_ADDR add 27) | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 16 of 16 units, from +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.65 ns (block splitter). Next are the lane distributor at +0.40 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +1.26 ns on its path from the view to the pop (+0.236 ns before the next walk was taken off the head walk's path), the ToT histogram +1.71 ns (to its ready output) and the registers +1.07 ns (address to the histogram read strobe). Before sizing, with the reset cut, the EoC buffer shows +0.161 ns on the same path, the event builder +1.12 ns, and the other 14 units +0.57 to +5.70 ns | at least 0 | `make unit-timing` |
-| Connections through logic on both sides of a unit boundary | 54, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake among them) | all | `make unit-timing` |
-| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 123 connections, 119 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 18 of 18 units, from +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.82 ns (block splitter). Next are the lane distributor at +0.51 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +1.06 ns on its path from the view to the pop (+1.26 ns on the release candidate before the timestamp field, +0.236 ns before the next walk was taken off the head walk's path), the self-trigger unit +5.75 ns, the timestamp counter +1.16 ns, the trigger manager +1.29 ns, the ToT histogram +1.71 ns (to its ready output) and the registers +1.13 ns (address to the histogram read strobe). Before sizing, with the reset cut, the EoC buffer shows +0.161 ns on the same path, the event builder +1.03 ns, and the other 16 units +0.57 to +5.81 ns | at least 0 | `make unit-timing` |
+| Connections through logic on both sides of a unit boundary | 58, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake among them) | all | `make unit-timing` |
+| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 138 connections, 134 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 5.87 mW at 1e-6 and 1 MHz triggers (5.06 sequential, 0.42 combinational, 0.38 clock, 0.01 SRAM), 49.7 mW at 1e-3 (37.7, 8.81, 2.81, 0.40), 100 % of 895,104 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the eight-group event builder misses slow-corner setup by 0.191 ns on its view-to-pop loop, the EoC buffer's run with the SRAM hold uncertainty and the hit-map encoder's run did not finish; the trigger manager passes on the current SDC, and twelve units on the previous SDC, whose budgets are the same (table below, known issues) | every unit passes | `make pnr` |
