@@ -131,20 +131,23 @@ testbenches.
 | Payload utilization, four lanes, 1e-3, one cluster size at a time, binary tree | 89.2 % (size 1, phi) and 90.1 % (size 1, eta); along eta 94.0 to 96.8 % for sizes 2 to 10; along phi 98.3 to 98.4 % (sizes 2 to 10) | reported | `make test` (`top_utilization_single_sizes`) |
 | Column readout pace, 1e-3 random clusters, 8 windows of 32 triggers every 3 cycles | 13.40 cycles per event and group, against 15.29 for 3 + regions + columns with hits; no event more than 1 cycle over its own figure | each event within its figure + 2 cycles | `make test` (`top_readout_pace`) |
 | Encoder rate, four lanes, binary tree, ToT off, clusters of 2 to 10, builder backlog waiting | 2.96 regions per cycle along eta, 2.73 along phi (the output held the encoder in 31 % of the phi window) | at least 2.0 | `make test` (`top_encoder_rate`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE clear | 3.49 % of 33,522 flops (the 76 status-capture flops on the free-running clock count in every cycle) | at most 15 % | `make test` (`top_power_low_occ`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes, histogram ENABLE clear | 3.49 % of 33,522 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE set | 3.53 % of 33,522 flops (the histogram's branch on 1.2 % of the time) | reported | `make test` (`top_hist_power_enabled`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE clear | 3.58 % of 38,695 flops (the 162 flops on the free-running clock, the status capture and the timestamp counter among them, count in every cycle) | at most 15 % | `make test` (`top_power_low_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes, histogram ENABLE clear | 3.58 % of 38,695 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE set | 3.62 % of 38,695 flops (the histogram's branch on 1.2 % of the time) | reported | `make test` (`top_hist_power_enabled`) |
+| Clock-enabled flops, self-triggered mode, 1e-6, a self-trigger every 77.7 cycles | 7.32 % of 38,695 flops | reported | `make test` (`top_st_power_low_occ`) |
+| Self-triggered mode, one pulse on an idle chip, `SELF_TRIG_DELAY` 171 | strobe exactly 171 cycles after each pulse, first block taken 198 to 204 cycles after the pulse (27 to 33 after the strobe) | strobe at the pulse plus the delay | `make test` (`top_st_single_pulse`) |
+| Longest pulse-to-lane time of a self-triggered event | 2,761 cycles (`top_st_cmd_refused`), 2,722 with random clusters at one lane | within 32,768 cycles | `make test` (every `top_st_` test prints its own) |
 | Payload utilization, four lanes, histogram ENABLE set | 98.3 % plain and 97.8 % binary tree at 1e-3 random clusters with the window at region 0; 64.2 % with the calibration workload (256 regions of the window in every event), where the histogram's one region every two cycles holds the readout to 0.500 regions of the window per cycle | reported | `make test` (`top_hist_utilization_enabled`) |
 | ToT histogram, regions per cycle into a full window | 0.496 (seed 1, 170 regions in 343 cycles, every gap between counts 2 cycles) | one region every two cycles | `make test` (`unit_tot_hist`) |
 | ToT histogram against the C model, all 4,096 counters, `HIST_REGIONS` and `SATURATED` | no mismatch in the 28 `top_hist_` tests of seed 1 and the lane change of seed 3 (random clusters with the window at 0, in the middle and at 8960, calibration at one and four lanes, ToT off, hit limit, saturation, window edges, read-back drops, clears, resets, link test and lane change in a scan, and a `HIST_REGIONS` write, an `ENABLE` fall, a `HIST_FIRST` write and a `CLEAR` swept cycle by cycle over the counting of 13 regions); about 320,000 checks per seed of the unit test | no mismatch | `make test` (`top_hist_*`, `unit_tot_hist`) |
 | `HIST_DATA` read back-to-back (one every 3 cycles), one lane | 1,020 of 4,096 reads dropped and counted in `READBACK_DROPPED`, every block filed by its row and bin, the missing counters read again; 2,843 of 4,096 dropped behind a data backlog | every counter read, none misfiled | `make test` (`top_hist_read_back_to_back`, `top_hist_read_backlog`) |
 | Registers' clock request | leaves flops: the latest input reaching `o_clk_req` arrives at 3.73 ns after sizing (from the status capture's `o_any`, the decoder's read and write and the histogram's strobes), where the OR of nine late status events arrived at 9.72 ns; `sby_regs` +1.069 ns after sizing on `i_addr` to `o_hist_rd` | from flops | `make unit-timing` |
-| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 34.3 % of 33,522 flops | none | `make test` (`top_power_high_occ`) |
+| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 31.2 % of 38,695 flops | none | `make test` (`top_power_high_occ`) |
 | Link test start and stop on an idle chip, one and four lanes, each test lane of four setups | test-start block presented in S + 2 on every test lane; marker in T + 2 on a lane without a pattern, and in the cycle after the pattern block presented in T + 1 is taken on a test lane (T + 2 to T + 5); the distributor's clock off before the write | S + 2 and T + 1, as the specification states | `make test` (`top_link_start_stop_idle`) |
 | Link pattern blocks checked block by block against the model, codes 1 to 7 on one, two and four lanes with serializer stalls | 2,119, 4,302 and 8,749 blocks, at least 301 per code and lane, no mismatch | no mismatch | `make test` (`top_link_patterns_one_lane`, `_two_lanes`, `_four_lanes`) |
 | Injected bit errors counted against the model | 3 and 2 flips on two lanes, two writes on a held lane merged into one, none outside a test; 7, 6, 6 and 7 flips on four lanes with held serializers | as the model predicts | `make test` (`top_link_inject`, `top_link_inject_held`) |
 | Empty-event latency after a stop while a test lane outside the format is held for 3,431 cycles | 27 cycles | at most 64 | `make test` (`top_link_outside_format`) |
-| Clock-enabled flops during a four-lane PRBS31 test, 1e-6, 1 MHz triggers | 47.4 % of 33,522 flops (81 triggers accepted, 251 refused, because nothing leaves during a test and the stages behind the stopped deal hold data) | none | `make test` (`top_link_power_prbs31`) |
+| Clock-enabled flops during a four-lane PRBS31 test, 1e-6, 1 MHz triggers | 43.6 % of 38,695 flops (81 triggers accepted, 251 refused, because nothing leaves during a test and the stages behind the stopped deal hold data) | none | `make test` (`top_link_power_prbs31`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-6 | tree smaller at all 4 points (40 events with hits per point) | tree never larger | `make test` (`top_tree_vs_plain_low_occ`) |
@@ -368,7 +371,7 @@ or a weakness found, with its reason. No test is in
 - The EoC buffer's clock request does not read the pop input, which comes
   too late from the event builder for the gate. Its clock therefore runs
   while the entry ring holds entries or rows are stored, even when the
-  builder does not pop. At 1e-3, 34.3 % of flops are clock-enabled.
+  builder does not pop. At 1e-3, 31.2 % of flops are clock-enabled.
 - The lane distributor forces the lanes' power-down from the reset input
   within the cycle, so `o_lane_pd` has a path from `i_rst_n` and a 4.0 ns
   budget.
