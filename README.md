@@ -158,11 +158,11 @@ testbenches.
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.93 to 3.94 over seeds 1 to 3 (3.04 to 3.08 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 99.8 % (410 of 411 lines, 511 of 512 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
-| Test plan cover points | 466 of 466 hit, none excluded | all hit or listed | `make coverage` |
-| Planted faults | 47 of 49 killed (29 rows of the first draw, 10 over the link test lines and 10 over the histogram, the registers' new lines, the status capture and the top's fork); M06 proved equivalent by Yosys `equiv_induct`, M31 by eqy. Of the 12 rows over the self-triggered mode (M53 to M64), M54 is proved equivalent by eqy and M53 is waived (`make mutants MUTANTS="M31 M53 M54"`), and the other ten are not in this figure | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
-| Formal checks | 36 of 36 tasks pass (11 unbounded proofs, 13 bounded at depth 4 to 24, 12 covers), the histogram's four tasks among them, one of them unbounded | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 19.4 minutes on the 8 cores with no other work running (lint 7 s, elab 5 s, test 641 s, mutants 352 s, formal 143 s, coverage 16 s); 240 passed, 0 failed. 64 minutes on two of the cores (`taskset -c 6,7`, test 2,484 s, mutants 1,022 s, formal 289 s), 240 passed, 0 failed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| Line and branch coverage of the RTL (Verilator's points) | 99.8 % (472 of 473 lines, 537 of 538 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
+| Test plan cover points | 493 of 493 hit, none excluded | all hit or listed | `make coverage` |
+| Planted faults | 57 of 61 killed, 3 proved equivalent and 1 waived, none survived (29 rows of the first draw, 10 over the link test lines, 10 over the histogram, the registers' new lines, the status capture and the top's fork, and 12 over the self-triggered mode). M06 is proved equivalent by Yosys `equiv_induct`, M31 and M54 by eqy, and M53 is waived | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
+| Formal checks | 41 of 41 tasks pass (13 unbounded proofs, 14 bounded at depth 4 to 40, 14 covers), the self-trigger unit's three tasks and the timestamp counter's two among them | all pass | `make formal` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 33.5 minutes on the 8 cores beside layouts on up to seven threads (lint 11 s, elab 8 s, test 1,344 s, mutants 444 s, formal 185 s, coverage 19 s), 290 passed, 0 failed. Not timed on a free machine or on two cores since the self-triggered mode added 50 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 249,541 cells, 29,996 flops, 6.46 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 132,859 cells (24,497 and 108,362), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (24,550 buffers), before placement | +3.77 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.40 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
@@ -172,7 +172,7 @@ testbenches.
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 138 connections, 134 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 5.87 mW at 1e-6 and 1 MHz triggers (5.06 sequential, 0.42 combinational, 0.38 clock, 0.01 SRAM), 49.7 mW at 1e-3 (37.7, 8.81, 2.81, 0.40), 100 % of 895,104 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the eight-group event builder misses slow-corner setup by 0.191 ns on its view-to-pop loop, the EoC buffer's run with the SRAM hold uncertainty and the hit-map encoder's run did not finish; the trigger manager passes on the current SDC, and twelve units on the previous SDC, whose budgets are the same (table below, known issues) | every unit passes | `make pnr` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: on the release candidate the eight-group event builder misses slow-corner setup by 0.163 ns on three of its beat register's inputs (the view-to-pop loop now keeps +0.24 ns), and the EoC buffer misses by 0.118 ns on its pop input and by 0.034 and 0.136 ns of hold on SRAM data pins; the hit-map encoder and the trigger manager pass on the candidate's SDC, and every other unit on an SDC with the same budgets (table below, known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are:
 
@@ -204,8 +204,10 @@ block, which duplicates far more logic than a mapping per unit.
 The layouts of `make pnr` (extracted parasitics, propagated clocks, slacks
 in ns). Each row gives the RTL commit it was laid out from, the SDC it was
 signed off against, by the first eight digits of the SDC's SHA-1 as
-`syn/pnr.sh` records them, and the hold margin of its repair. `f01648b3` is
-the current `syn/constraint.sdc`, and `765137a` holds the current RTL. The
+`syn/pnr.sh` records them, and the hold margin of its repair. The release
+candidate is `a6ea4b2`, whose RTL is that of `775780d`: against `765137a`
+only the event builder's select changed. Its SDC is `fcd143b5`, which
+differs from `f01648b3` only in the EoC buffer's SRAM hold uncertainty. The
 rows laid out from `e1f5f40` cover units whose RTL has not changed since
 (the package gained only the histogram's constants and read-back field,
 which these units do not use). A unit whose RTL and port budgets have not
@@ -224,12 +226,28 @@ against:
 | block splitter | 927 | 140 | +4.36 | +0.24 | +5.32 | +0.19 | 7 min | 765137a | f01648b3 | 0.2 | pass |
 | column sequencer | 3,731 | 340 | +2.62 | +0.34 | +4.97 | +0.16 | 41 min | 765137a | f01648b3 | 0.2 | pass |
 | stream assembler | 33,369 | 1,320 | +0.24 | +0.46 | +4.34 | +0.19 | 1 h 48 | e1f5f40 | f01648b3, laid out against 449ec7b2 | 0.2 | pass |
-| EoC buffer, three SRAM macros, registered view | 22,088 | 1,320 | -0.27 | +0.37 | +1.22 | +0.01 | 1 h 43 | e1f5f40 | 449ec7b2 | 0.45 | FAIL; second attempt with 0.4 ns setup margin in the repair (765137a, f01648b3) -0.33 (known issues) |
+| EoC buffer, three SRAM macros, registered view | 20,054 | 1,320 | -0.118 | -0.034 | +1.287 | -0.136 | 1 h 31 | 765137a | fcd143b5 | 0.2, SRAM pins 0.45 | FAIL, pop input and SRAM data pins (known issues); earlier runs -0.27 (e1f5f40, 449ec7b2, margin 0.45) and -0.33 (0.4 ns setup margin in the repair), each with hold met, and one that did not finish |
 | ToT histogram, three SRAM macros | 14,417 | 990 | +0.08 | +0.51 | +1.25 | +0.24 | 54 min | 765137a | f01648b3 | 0.4 | pass, second attempt (the first, with the repair at 0.2 ns, missed slow-corner hold by 0.07 ns on an SRAM data pin: 12,831 cells, +0.30, -0.07, +1.25, +0.01; an earlier run was stopped in routing with no figure) |
-| event builder, eight column groups | 30,292 | 1,740 | -0.191 | +0.467 | +1.396 | +0.193 | 2 h 52 | 765137a | fcd143b5 | 0.2 | FAIL, view to pop (known issues); the earlier run did not finish |
+| event builder, eight column groups | 30,973 | 1,740 | -0.163 | +0.454 | +1.309 | +0.190 | 1 h 53 | 775780d | fcd143b5 | 0.2 | FAIL, view to the beat register, view to pop +0.24 (known issues); on 765137a -0.191 on view to pop (30,292 cells, 2 h 52), and one run that did not finish |
 | ToT packer | 9,554 | 710 | +0.30 | +0.47 | +1.01 | +0.13 | 1 h 32 | 765137a | f01648b3 | 0.2 | pass |
 | trigger manager | 14,548 | 870 | +0.19 | +0.49 | +1.22 | +0.20 | 2 h 17 | 765137a | fcd143b5 | 0.2 | pass |
 | hit-map encoder | 9,227 | 710 | +2.18 | +0.46 | +3.04 | +0.11 | 1 h 19 | 765137a | fcd143b5 | 0.2 | pass |
+
+The self-triggered mode, which landed after the candidate, changes the
+trigger manager, the registers, the event builder, the stream assembler, the
+lane distributor, the power controller, the status capture and the top, and
+adds the self-trigger unit and the timestamp counter. Its layouts are from
+`cd96305` against the current SDC `29d70f06`, which adds the mode's port
+budgets and leaves every other budget as it was. They were started from an
+earlier commit of the same change, whose `rtl/` tree is the same as
+`cd96305`'s:
+
+| unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time | RTL | SDC | hold margin | verdict |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| timestamp counter | 661 | 140 | +0.161 | +0.321 | +1.234 | +0.141 | 7 min | cd96305 | 29d70f06 | 0.2 | pass |
+| power controller (29 branches) | 198 | 130 | +0.234 | +0.354 | +0.693 | +0.253 | 2 min | cd96305 | 29d70f06 | 0.2 | pass |
+| status capture | 534 | 130 | +3.206 | +0.293 | +3.991 | +0.069 | 4 min | cd96305 | 29d70f06 | 0.1 | pass |
+| lane distributor | 2,421 | 250 | +0.402 | +0.256 | +0.799 | +0.073 | 20 min | cd96305 | 29d70f06 | 0.2 | pass |
 
 Earlier layouts that no longer sign anything off: the registers before the
 status capture (-0.04 ns slow setup on `i_hit_limit_trunc` to `o_clk_req`
@@ -298,34 +316,77 @@ unit test) by `dv/tb/sby_tb_bind_lane_distributor.sv` and
 by `dv/tb/sby_tb_bind_tot_hist.sv`. `doc/microarchitecture.rst` maps each lane
 distributor property to its twin.
 
+## Release 1.0
+
+Release 1.0 is not declared, because two units of the release candidate
+miss their layout (known issues). The candidate is `a6ea4b2`, whose RTL is
+that of `775780d`: the event builder's select forms the next event's walk
+for every start beside the head walk, so its pop waits for one walk. These
+were run on it:
+
+| check | result |
+|---|---|
+| `.ci/run` on a clean clone, empty HOME | 240 passed, 0 failed |
+| `dv/formal/event_builder/select_equiv.sh 4b704dc`, the new select against the one it replaces | equivalent at two and eight groups, under the EoC view's rules |
+| `make unit-timing` | 16 of 16 units met, the event builder +1.263 ns after sizing on view to pop |
+| `make synth` | 249,541 cells, 27 macros, +3.77 ns before placement |
+| `make netlist-sim` | reset from X and three top tests pass on the netlist |
+| `make power` | 5.87 mW at 1e-6, 49.7 mW at 1e-3 |
+| `make pnr` | the hit-map encoder passes on the candidate's SDC, the event builder misses by 0.163 ns and the EoC buffer by 0.118 ns of setup and 0.136 ns of hold; every other unit keeps its passing row, since its RTL and budgets have not changed |
+
+Against "all features, no known data corruption or hang": every feature of
+the first release, the link test patterns and the ToT histogram are built
+and tested at the top, and no known issue below is a data corruption or a
+hang. The layout misses are the only items that stand against the release.
+The self-triggered mode landed after the candidate and is not part of it.
+
 ## Known issues
 
 Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass, so release 1.0 is not declared. The
-  event builder at eight column groups finished its layout (30,292 cells,
-  1,740 um core, no router DRC violation, 2 h 52 on five threads, RTL
-  765137a, SDC fcd143b5) and misses slow-corner setup by 0.191 ns on the
-  loop from the EoC view (`i_ent`) to `o_pop` (hold +0.467 and +0.193 ns,
-  fast setup +1.396 ns). The loop has 6.0 ns in the builder and its select
-  over eight groups does not fit it with wires, so the fix is in the RTL or
-  in the loop's budgets, not in the flow. This run and the earlier one that
-  did not finish are its two attempts. The EoC buffer's hold margin moved
-  to its SRAM clock pins (`syn/constraint.sdc`, "SRAM HOLD"), which took the
-  pop path from -0.27 ns to +0.012 ns after the global-route repair, but its
-  run stopped once in the global router's antenna repair (GRT-0183, now
-  skipped in `syn/pnr_config.mk` for this unit) and was still in detailed
-  routing on one thread when the runs ended, so it has no final figure. The
-  trigger manager passes on the current SDC (14,548 cells, +0.187, +0.494,
-  +1.224, +0.200 ns, 2 h 17 on one thread, RTL 765137a, SDC fcd143b5). The
-  hit-map encoder's run on the current SDC had not finished.
+- Layout. `make pnr` does not pass on the release candidate, so release 1.0
+  is not declared (see "Release 1.0" above). Two units miss:
+  - The event builder at eight column groups (RTL 775780d, SDC fcd143b5,
+    30,973 cells, 1,740 um core, no router DRC violation, 1 h 53 on four
+    threads) misses slow-corner setup by 0.163 ns on three inputs of its
+    select's beat register (-0.16, -0.08 and -0.02 ns), with hold +0.454
+    and +0.190 ns and fast setup +1.309 ns. The view-to-pop loop that
+    missed by 0.191 ns before now keeps +0.24 ns. The failing path runs from
+    a view ITAGL through the head walk and the late choice of the next
+    walk's start, then through the 2-bit add of that start to the slot
+    position, the slot compare and the payload AND-OR, and ends on a
+    0.67 ns hold delay cell that the hold repair put on the register input
+    for the payload's short path from the view (0.5 ns minimum). The fix is
+    in the RTL and was not attempted: compare the slot position for each of
+    the three starts beside the next walk, as the takes already are, so the
+    late choice feeds the AND-OR directly. This is the first layout of the
+    new select.
+  - The EoC buffer (RTL 765137a, unchanged, SDC fcd143b5, 20,054 cells,
+    1 h 31 on two threads) misses slow setup by 0.118 ns on its pop input
+    (`i_pop` to the ring's count) and hold by 0.034 ns (slow) and 0.136 ns
+    (fast) on SRAM data pins. Its antennas are repaired after detailed
+    routing (`syn/pnr_config.mk`), so the diodes and the reroute come after
+    the last hold repair. Its runs gave -0.27 ns and -0.33 ns with hold met
+    and one did not finish, so it is past two attempts. The builder's side of
+    the loop now keeps +1.26 ns in `make unit-timing` and +0.24 ns in its
+    layout, so moving some of its 6.0 ns to the pop input's 2.1 ns is the
+    next step. That is a budget change and was not made here.
+- The self-triggered mode's layouts are not all done: the timestamp counter,
+  the power controller, the status capture and the lane distributor pass on
+  its RTL; the self-trigger unit, the registers, the trigger manager and the
+  stream assembler were still running when these figures were written, and
+  the event builder has not been laid out on it. `make synth`, `make
+  netlist-sim` and `make power` were last run on the release candidate,
+  before the mode, so the figures of those three targets above are the
+  candidate's.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
-  In `make unit-timing` it shows +1.12 ns on the ABC netlist and +1.26 ns
-  after buffering, since the next event's walk picks for every start beside
-  the head walk. No finished layout covers this select yet.
+  In `make unit-timing` it shows +1.03 ns on the ABC netlist and +1.06 ns
+  after buffering (+1.12 and +1.26 ns on the release candidate, before the
+  timestamp field), since the next event's walk picks for every start
+  beside the head walk. The candidate's layout keeps +0.24 ns on it.
 - The EoC buffer's pop input has 2.1 ns and its registered view 2.4 ns. The
   view keeps room for the clock latency of the buffer's layout (1.06 ns at
   the slow corner), its output wire and hold delay, but no layout of the
