@@ -375,7 +375,7 @@ or a weakness found, with its reason. No test is in
     next step. That is a budget change and was not made here.
 - The self-triggered mode's layouts are not all done: the timestamp counter,
   the power controller, the status capture and the lane distributor pass on
-  its RTL; the self-trigger unit, the registers, the trigger manager and the
+  its RTL. The self-trigger unit, the registers, the trigger manager and the
   stream assembler were still running when these figures were written, and
   the event builder has not been laid out on it. `make synth`, `make
   netlist-sim` and `make power` were last run on the release candidate,
@@ -388,11 +388,11 @@ or a weakness found, with its reason. No test is in
   timestamp field), since the next event's walk picks for every start
   beside the head walk. The candidate's layout keeps +0.24 ns on it.
 - The EoC buffer's pop input has 2.1 ns and its registered view 2.4 ns. The
-  view keeps room for the clock latency of the buffer's layout (1.06 ns at
-  the slow corner), its output wire and hold delay, but no layout of the
-  registered view has finished. `make unit-timing`, which has no clock
-  latency, shows +0.274 ns on the pop input (to the empty flag) after
-  sizing, and +2.13 ns on the view.
+  view keeps room for the clock latency of the buffer's layout (0.75 to
+  0.91 ns at the slow corner in its last run), its output wire and hold
+  delay, and no run of the registered view has missed on the view. `make
+  unit-timing`, which has no clock latency, shows +0.274 ns on the pop
+  input (to the empty flag) after sizing, and +2.13 ns on the view.
 - The SDC picks the payload bits of the EoC view (`o_ent`, `i_ent`) by their
   offsets in the 100-bit `sby_entry_t`. A change of that struct's field
   order must be carried into the SDC by hand, and no check ties the two.
