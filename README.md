@@ -390,7 +390,7 @@ or a weakness found, with its reason. No test is in
 - The EoC buffer's pop input has 2.1 ns and its registered view 2.4 ns. The
   view keeps room for the clock latency of the buffer's layout (0.75 to
   0.91 ns at the slow corner in its last run), its output wire and hold
-  delay, and no run of the registered view has missed on the view. `make
+  delay, and its last run keeps +0.33 ns on the view's outputs. `make
   unit-timing`, which has no clock latency, shows +0.274 ns on the pop
   input (to the empty flag) after sizing, and +2.13 ns on the view.
 - The SDC picks the payload bits of the EoC view (`o_ent`, `i_ent`) by their
