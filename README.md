@@ -377,7 +377,12 @@ or a weakness found, with its reason. No test is in
   the power controller, the status capture and the lane distributor pass on
   its RTL. The self-trigger unit, the registers, the trigger manager and the
   stream assembler were still running when these figures were written, and
-  the event builder has not been laid out on it. `make synth`, `make
+  the event builder has not been laid out on it. Their global routes have
+  no overflow (9.4 to 13.9 % of the routing resources), and after the
+  global-route repair the trigger manager showed -0.51 ns (a voted copy of
+  the allocation pointer to `o_alloc_ptr`) and the registers -0.35 ns
+  (`i_status_any` to `o_clk_req`), figures that the detailed routes may
+  still change. `make synth`, `make
   netlist-sim` and `make power` were last run on the release candidate,
   before the mode, so the figures of those three targets above are the
   candidate's.
