@@ -248,6 +248,8 @@ earlier commit of the same change, whose `rtl/` tree is the same as
 | power controller (29 branches) | 198 | 130 | +0.234 | +0.354 | +0.693 | +0.253 | 2 min | cd96305 | 29d70f06 | 0.2 | pass |
 | status capture | 534 | 130 | +3.206 | +0.293 | +3.991 | +0.069 | 4 min | cd96305 | 29d70f06 | 0.1 | pass |
 | lane distributor | 2,421 | 250 | +0.402 | +0.256 | +0.799 | +0.073 | 20 min | cd96305 | 29d70f06 | 0.2 | pass |
+| self-trigger unit | 8,668 | 500 | +4.544 | +0.460 | +6.789 | +0.137 | 1 h 03 | cd96305 | 29d70f06 | 0.2 | pass |
+| registers (self-trigger registers, timestamp read) | 5,648 | 410 | -0.086 | +0.412 | +1.160 | +0.111 | 32 min | cd96305 | 29d70f06 | 0.2 | FAIL, `i_status_any` to `o_clk_req` (known issues), first attempt |
 
 Earlier layouts that no longer sign anything off: the registers before the
 status capture (-0.04 ns slow setup on `i_hit_limit_trunc` to `o_clk_req`
@@ -373,16 +375,18 @@ or a weakness found, with its reason. No test is in
     the loop now keeps +1.26 ns in `make unit-timing` and +0.24 ns in its
     layout, so moving some of its 6.0 ns to the pop input's 2.1 ns is the
     next step. That is a budget change and was not made here.
-- The self-triggered mode's layouts are not all done: the timestamp counter,
-  the power controller, the status capture and the lane distributor pass on
-  its RTL. The self-trigger unit, the registers, the trigger manager and the
-  stream assembler were still running when these figures were written, and
-  the event builder has not been laid out on it. Their global routes have
-  no overflow (9.4 to 13.9 % of the routing resources), and after the
-  global-route repair the trigger manager showed -0.51 ns (a voted copy of
-  the allocation pointer to `o_alloc_ptr`) and the registers -0.35 ns
-  (`i_status_any` to `o_clk_req`), figures that the detailed routes may
-  still change. `make synth`, `make
+- The self-triggered mode's layouts are not all done. The self-trigger
+  unit, the timestamp counter, the power controller, the status capture and
+  the lane distributor pass on its RTL. The registers miss slow-corner setup
+  by 0.086 ns on `i_status_any` to `o_clk_req` in their first attempt
+  (before the mode's registers were added, their layout passed with
+  +0.18 ns).
+  The trigger manager and the stream assembler were still running when
+  these figures were written, and the event builder has not been laid out
+  on the mode's RTL. Their global routes have no overflow (9.4 to 13.9 % of
+  the routing resources), and after the global-route repair the trigger
+  manager showed -0.51 ns (a voted copy of the allocation pointer to
+  `o_alloc_ptr`), a figure that the detailed route may still change. `make synth`, `make
   netlist-sim` and `make power` were last run on the release candidate,
   before the mode, so the figures of those three targets above are the
   candidate's.
