@@ -52,6 +52,13 @@ set_output_delay -clock i_clk -min [expr {-$output_min_hold}] [all_outputs]
 # the pop input gets the latency as credit. When the view mux still fed the
 # view, the view had 3.6 ns and the pop input 1.4 ns, and neither kept margin.
 #
+# The registers' clock request is an OR of flops, here and in the units that
+# drive its inputs. Those inputs arrive at the common 3.0 ns input delay, and the
+# self-triggered mode's terms made the OR tree six gates deep: with 5.0 ns for
+# the request its first layout missed by 0.086 ns from i_status_any. The request
+# gets 6.0 ns, which with the power controller's 1.0 ns stays well inside the
+# period less the wire margin.
+#
 # The event timestamp leaves sby_timestamp through the counter's voter and an
 # adder, while the trigger manager only spreads it to the write data of its 64
 # table entries. The adder gets 7.0 ns and that fanout 4.5 ns.
@@ -105,7 +112,7 @@ set port_budgets {
     o_st_cfg 2.0
     o_hist_rd 6.5
     o_hist_clk_req 10.0
-    o_clk_req 5.0
+    o_clk_req 6.0
   }
   sby_col_seq {
     o_clk_req 10.5
