@@ -352,14 +352,32 @@ module sby_event_select
   assign beat_eps = first_e ? i_cfg.events_per_stream : snap_eps_r;
   assign beat_limit = first_e ? i_cfg.hit_limit : snap_limit_r;
 
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0][BEAT_SLOTS-1:0] next_slot_select;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0][BEAT_SLOTS-1:0] slot_select;
+
+  // The next event's slots are decoded for every base before the late base
+  // choice, so that the choice drives the AND-OR directly. An add of the
+  // chosen base after the choice missed setup in layout.
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int j = 0; j < EOC_VIEW; j++) begin
+        for (int k = 0; k < BEAT_SLOTS; k++) begin
+          next_slot_select[g][j][k] = 1'b0;
+          for (int b = 0; b < NEXT_BASES; b++) begin
+            next_slot_select[g][j][k] = next_slot_select[g][j][k] | (base_sel[b] &&
+                next_take[b][g][j] && (next_position[g][j] == 2'(k - b - 1)));
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int j = 0; j < EOC_VIEW; j++) begin
         for (int k = 0; k < BEAT_SLOTS; k++) begin
           slot_select[g][j][k] = (take_region[0][g][j] && (position[0][g][j] == 2'(k))) ||
-              (take_region[1][g][j] && (position[1][g][j] == 2'(k)));
+              (next_slot_select[g][j][k] && !i_ent[g][j].flag_only);
         end
       end
     end
