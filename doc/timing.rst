@@ -687,6 +687,20 @@ beats, pops and stream rule are therefore unchanged, and the unit test, the
 top-level tests and the select's proofs (``order``, ``order_clear``,
 ``once``, ``progress``) pass without a change.
 
+The candidate's layout at eight groups missed setup by 0.163 ns on three
+inputs of the select's beat register. The path ran from a view ITAGL through
+the head walk and the choice of the next walk's start, then through a 2-bit
+add of that start to the slot position, the slot compare and the payload
+AND-OR, and ended on a 0.67 ns hold delay cell that the repair put there for
+the payload's short path from the view. The select now compares the slot
+position for each of the three starts beside the next walk, and the choice
+only gates those compares. The same script against the commit before that
+change (``select_equiv.sh`` with the parent commit as gold) passed at two
+groups in 11 s and at eight groups in 354 s. ``make unit-timing`` then shows
+the view to the pop at +0.658 ns before sizing and +1.215 ns after, since the
+choice now drives 384 more gates and leaves more of the buffering to the
+repair.
+
 The lane distributor's worst path after sizing starts at the reset, which
 forces the lanes' power-down within the cycle. That path has 9.5 + 4.0 -
 12.5 = 1.0 ns, from the plain budget of ``i_rst_n`` and the 4.0 ns of
