@@ -115,7 +115,6 @@ package sby_pkg;
   // SELF-TRIGGERED MODE
   localparam int unsigned TS_W = 16;  // event timestamp, clock cycles
   localparam int unsigned ST_RING = 1024;  // delay ring, one bit per cycle
-  localparam int unsigned ST_PTR_W = 10;
   localparam int unsigned ST_DELAY_W = 10;
   localparam int unsigned ST_DELAY_MIN = 4;  // port register, ring, due flop, strobe
   localparam int unsigned ST_DELAY_MAX = 1023;

@@ -65,8 +65,8 @@ module sby_self_trigger
 
   assign hit = |(group_hit & i_cfg.groups);
 
-  // A candidate in the cycle of a clearing write is dropped, because it was
-  // taken under the old setting and the ring is cleared at the same edge.
+  // A candidate in the cycle of a clearing write is dropped, since the
+  // write's clear at the same edge empties the ring and the dead time.
   assign candidate = hit && i_cfg.enable && (dead_r == '0) && !i_cfg_written;
 
   // DEAD TIME

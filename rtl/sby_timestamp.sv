@@ -39,8 +39,8 @@ module sby_timestamp
   );
 
   // OUTPUTS
-  // The timestamp of a trigger decided in this cycle, whose strobe comes in
-  // the next one: the count of the cycle that lies i_delay before the strobe.
+  // A trigger decided in this cycle strobes in the next one, and its
+  // timestamp is the count i_delay cycles before that strobe.
   assign o_count = count;
   assign o_event_ts = count + TS_W'(1) - TS_W'(i_delay);
   assign o_disagree = disagree;

@@ -142,9 +142,9 @@ module sby_trigger_mgr
   assign o_alloc_ptr = alloc_ptr;
   assign o_retire_ptr = retire_ptr;
   assign o_in_flight = in_flight;
-  // The strobe register resets at the first edge of reset, so the strobe is
-  // masked in the first reset cycle too: the matrix never sees a trigger in
-  // reset.
+  // The strobe register only resets at the first edge of reset, so the
+  // strobe is also masked by the reset itself to keep it off in every reset
+  // cycle.
   assign o_mat_trig = mat_trig_r && i_rst_n;
   assign o_mat_trig_itag = mat_trig_itag_r;
   assign o_accepted = o_mat_trig;
