@@ -16,7 +16,7 @@ extern "C" {
 /* DECODER ERRORS */
 #define SBY_DEC_OK 0
 #define SBY_DEC_ERR_NO_NS (-1)      /* stream start without NS */
-#define SBY_DEC_ERR_CCOL (-2)       /* ccol code 49..54 or 56 */
+#define SBY_DEC_ERR_CCOL (-2)       /* ccol code 49..54, or a second 55 */
 #define SBY_DEC_ERR_QROW (-3)       /* qrow above 191 */
 #define SBY_DEC_ERR_ORDER (-4)      /* region out of order */
 #define SBY_DEC_ERR_HITMAP (-5)     /* hit map code invalid */

@@ -1412,6 +1412,15 @@ static void test_ts_stream(void) {
   check_blocks(name, &want, 0, 0, num_blocks);
   round_trip(name, &fmt, 1);
 
+  /* an empty first event truncated right after its timestamp */
+  fmt = (test_format_t){0, 1, 0, 0, 0, 1};
+  events[0] = (test_event_t){.tag = 0xaa, .ts = 0xf0f0, .truncated = 1};
+  num_blocks = encode(&fmt, 1, NULL);
+  want.len = 0;
+  str_add(&want, "10101010 1111000011110000 110111");
+  check_blocks(name, &want, 0, 0, num_blocks);
+  round_trip(name, &fmt, 1);
+
   /* the same events without the field decode with ts -1 */
   fmt.ts_en = 0;
   round_trip(name, &fmt, 1);
@@ -1479,6 +1488,17 @@ static void test_ts_random_round_trip(void) {
   random_round_trip("ts_random_round_trip", 1);
 }
 
+/* Decodes a stream of one block without chip ID */
+static void decode_one_block(const char *name, const char *bits) {
+  static bitstr_t str;
+  uint64_t data[2];
+  str.len = 0;
+  str_add(&str, bits);
+  str_blocks(&str, 0, 0, data);
+  check(sby_model_dec_block(data[0]) == 0, name, "stream %s refused", bits);
+  sby_model_dec_flush();
+}
+
 static void test_ts_decoder(void) {
   const char *name = "ts_decoder";
   int before = failed;
@@ -1498,10 +1518,7 @@ static void test_ts_decoder(void) {
         "test-start block taken as a marker");
 
   /* the last marker taken holds: tag 0x12, timestamp 0x3456, end */
-  str.len = 0;
-  str_add(&str, "00010010 0011010001010110 000000");
-  str_blocks(&str, 0, 0, data);
-  check(sby_model_dec_block(data[0]) == 0, name, "stream refused");
+  decode_one_block(name, "00010010 0011010001010110 000000");
   sby_model_dec_get_event(0, &tag, &truncated, &num_regions, &stream, &first);
   check(sby_model_dec_num_events() == 1 && tag == 0x12 &&
             sby_model_dec_get_event_ts(0) == 0x3456 && first,
@@ -1511,15 +1528,21 @@ static void test_ts_decoder(void) {
   /* a marker without the bit turns the field off for the next stream */
   check(sby_model_dec_marker(0x0300000000000002ull) == 0x02, name,
         "plain marker refused");
-  str.len = 0;
-  str_add(&str, "00010010 000000");
-  str_blocks(&str, 0, 0, data);
-  check(sby_model_dec_block(data[0]) == 0, name, "stream refused");
-  sby_model_dec_flush();
+  decode_one_block(name, "00010010 000000");
   check(sby_model_dec_num_events() == 2 &&
             sby_model_dec_get_event_ts(1) == -1 &&
             sby_model_dec_stream_ts_en(1) == 0,
         name, "field read without FORMAT.TIMESTAMP");
+
+  /* lane code 1 sets bit 5, which is not the timestamp bit of a marker */
+  check(sby_model_dec_marker(0x0300000000000022ull) == 0x22, name,
+        "marker with lane code 1 refused");
+  decode_one_block(name, "00010011 000000");
+  sby_model_dec_get_event(2, &tag, &truncated, &num_regions, &stream, &first);
+  check(sby_model_dec_num_events() == 3 && tag == 0x13 &&
+            sby_model_dec_get_event_ts(2) == -1 &&
+            sby_model_dec_stream_ts_en(2) == 0,
+        name, "lane code bit read as FORMAT.TIMESTAMP");
 
   /* an internal tag whose timestamp is cut by the end of the stream */
   str.len = 0;
@@ -1586,6 +1609,12 @@ static int st_state(int index, long long *pulse, long long *strobe, int *tag,
   return sby_model_st_get_candidate(index, pulse, strobe, tag, ts);
 }
 
+static void st_result(const char *name, int before) {
+  check(sby_model_st_errors() == 0, name, "%d model errors",
+        sby_model_st_errors());
+  result(name, before);
+}
+
 static void test_st_single(void) {
   const char *name = "st_single";
   int before = failed;
@@ -1626,15 +1655,28 @@ static void test_st_single(void) {
     check(sby_model_st_num_candidates() == 1, name,
           "group %d alone: ccol %d gives %d candidates", group, 6 * group + 6,
           sby_model_st_num_candidates());
+    st_pulse(1ull << (6 * group));
+    st_idle(20);
+    check(sby_model_st_num_candidates() == 2, name,
+          "group %d alone: ccol %d gives %d candidates", group, 6 * group + 1,
+          sby_model_st_num_candidates() - 1);
   }
+
+  /* every column in one cycle */
+  st_start(1, 0xff, 10, 2);
+  p = st_now;
+  st_pulse((1ull << 48) - 1);
+  st_idle(20);
+  st_state(0, &pulse, &strobe, &tag, &ts);
+  check(sby_model_st_num_candidates() == 1 && pulse == p && tag == 0, name,
+        "48 columns in one cycle: %d candidates",
+        sby_model_st_num_candidates());
 
   /* ENABLE clear */
   st_start(0, 0xff, 10, 2);
   for (int i = 0; i < 100; i++) st_pulse((uint64_t)rng() & ((1ull << 48) - 1));
   check(sby_model_st_num_candidates() == 0, name, "candidate with ENABLE clear");
-  check(sby_model_st_errors() == 0, name, "%d model errors",
-        sby_model_st_errors());
-  result(name, before);
+  st_result(name, before);
 }
 
 static void test_st_dead_edges(void) {
@@ -1674,9 +1716,7 @@ static void test_st_dead_edges(void) {
           "dead %d, pulse in every cycle: %d candidates, second at P + %lld",
           dead, sby_model_st_num_candidates(), pulse - p);
   }
-  check(sby_model_st_errors() == 0, name, "%d model errors",
-        sby_model_st_errors());
-  result(name, before);
+  st_result(name, before);
 }
 
 static void test_st_delay_range(void) {
@@ -1689,6 +1729,21 @@ static void test_st_delay_range(void) {
     int count = 400;
     int ok = 1;
     long long p;
+
+    /* one candidate, due in P + D - 1 and no other cycle */
+    st_start(1, 0xff, delay, 2);
+    p = st_now + 3;
+    st_run_to(p);
+    st_pulse(1);
+    int dues = 0;
+    long long due_cycle = -1;
+    for (int k = 0; k < delay + 10; k++)
+      if (st_pulse(0) >= 0) {
+        dues++;
+        due_cycle = st_now - 1;
+      }
+    check(dues == 1 && due_cycle == p + delay - 1, name,
+          "delay %d: %d due, last in P + %lld", delay, dues, due_cycle - p);
 
     /* a burst at the dead-time spacing, every candidate due on time */
     st_start(1, 0xff, delay, 2);
@@ -1712,7 +1767,8 @@ static void test_st_delay_range(void) {
     }
   }
 
-  /* stored values */
+  /* stored values, the whole word compared with the range (0x0405 holds 5 in
+     the DELAY field) */
   static const int writes[][3] = {
       {SBY_REG_SELF_TRIG_DELAY, 0, 4},        {SBY_REG_SELF_TRIG_DELAY, 3, 4},
       {SBY_REG_SELF_TRIG_DELAY, 4, 4},        {SBY_REG_SELF_TRIG_DELAY, 1023, 1023},
@@ -1720,7 +1776,10 @@ static void test_st_delay_range(void) {
       {SBY_REG_SELF_TRIG_DEAD, 0, 2},         {SBY_REG_SELF_TRIG_DEAD, 1, 2},
       {SBY_REG_SELF_TRIG_DEAD, 255, 255},     {SBY_REG_SELF_TRIG_DEAD, 256, 255},
       {SBY_REG_SELF_TRIG_DEAD, 0xffff, 255},  {SBY_REG_SELF_TRIG, 0xffff, 0xff01},
-      {SBY_REG_SELF_TRIG, 0x00fe, 0},         {SBY_REG_TIMESTAMP, 0xfedc, 0xfedc},
+      {SBY_REG_SELF_TRIG, 0x00fe, 0},         {SBY_REG_SELF_TRIG, 0xa5ff, 0xa501},
+      {SBY_REG_SELF_TRIG_DELAY, 0x0405, 1023}, {SBY_REG_SELF_TRIG_DELAY, 0x8005, 1023},
+      {SBY_REG_SELF_TRIG_DEAD, 0x0103, 255},  {SBY_REG_SELF_TRIG_DEAD, 0x8003, 255},
+      {SBY_REG_TIMESTAMP, 0xfedc, 0xfedc},
       {SBY_REG_TIMESTAMP, 0x12345, 0x2345},   {0x24, 1, -1},
   };
   for (size_t i = 0; i < sizeof(writes) / sizeof(writes[0]); i++) {
@@ -1728,9 +1787,16 @@ static void test_st_delay_range(void) {
     check(got == writes[i][2], name, "write %x to %02x stores %x, expected %x",
           writes[i][1], writes[i][0], got, writes[i][2]);
   }
-  check(sby_model_st_errors() == 0, name, "%d model errors",
-        sby_model_st_errors());
-  result(name, before);
+  st_result(name, before);
+}
+
+/* Delay 50 and dead 2, then one pulse, whose cycle is returned */
+static long long st_start_pulse(void) {
+  st_start(1, 0xff, 50, 2);
+  long long pulse = st_now + 10;
+  st_run_to(pulse);
+  st_pulse(1);
+  return pulse;
 }
 
 static void test_st_clearing_write(void) {
@@ -1740,10 +1806,7 @@ static void test_st_clearing_write(void) {
   int tag, ts;
 
   /* due in W still goes out, the rest pending is dropped */
-  st_start(1, 0xff, 50, 2);
-  long long a = st_now + 10;
-  st_run_to(a);
-  st_pulse(1);
+  long long a = st_start_pulse();
   st_idle(2);
   st_pulse(1); /* a + 3, due a + 52 */
   st_run_to(a + 49);
@@ -1753,12 +1816,15 @@ static void test_st_clearing_write(void) {
         "first candidate state");
   check(st_state(1, &pulse, &strobe, &tag, &ts) == SBY_ST_DROPPED && tag == -1,
         name, "pending candidate survived the write");
+  long long p = st_now;
+  st_pulse(1);
+  st_idle(60);
+  check(st_state(2, &pulse, &strobe, &tag, &ts) == SBY_ST_DUE && pulse == p &&
+            tag == 1,
+        name, "after the write: tag %d, expected 1", tag);
 
   /* due in W + 1 is dropped */
-  st_start(1, 0xff, 50, 2);
-  a = st_now + 10;
-  st_run_to(a);
-  st_pulse(1);
+  a = st_start_pulse();
   st_run_to(a + 48);
   check(st_cycle_in(1, 0, 1, 0, 0) < 0, name, "due one cycle early");
   check(st_idle(100) == 0, name, "candidate due in W + 1 sent");
@@ -1783,15 +1849,37 @@ static void test_st_clearing_write(void) {
   check(pulse == w + 1 && strobe == w + 21 && tag == 1, name,
         "after the write: pulse W + %lld, tag %d", pulse - w, tag);
 
+  /* a write that clears ENABLE in the due cycle still has it decided */
+  a = st_start_pulse();
+  st_run_to(a + 49);
+  st_regs.enable = 0;
+  check(st_cycle_in(1, 0, 1, 0, 0) == 0, name, "due in W with ENABLE clear");
+  st_pulse(1);
+  check(st_idle(60) == 0 && sby_model_st_num_candidates() == 1, name,
+        "candidate with ENABLE clear");
+
+  /* DELAY writes in the due cycle: strobe from the old value, timestamp
+     C(P) + old - new, with C(a) = a - 4 after the four reset cycles */
+  static const int new_delays[2] = {20, 1023};
+  for (int i = 0; i < 2; i++) {
+    a = st_start_pulse();
+    st_run_to(a + 49);
+    st_regs.delay = new_delays[i];
+    check(st_cycle_in(1, 0, 1, 0, 0) == 0, name, "delay write: due in W not sent");
+    st_state(0, &pulse, &strobe, &tag, &ts);
+    int want = (int)((a - 4 + 50 - new_delays[i]) & 0xffff);
+    check(strobe == a + 50 && ts == want, name,
+          "delay 50 to %d in W: strobe P + %lld, ts %d, expected %d",
+          new_delays[i], strobe - a, ts, want);
+  }
+
   /* a write of the same values clears as well */
   st_start(1, 0xff, 30, 2);
   st_pulse(1);
   st_idle(5);
   st_cycle_in(1, 0, 1, 0, 0);
   check(st_idle(60) == 0, name, "candidate survived a write of equal values");
-  check(sby_model_st_errors() == 0, name, "%d model errors",
-        sby_model_st_errors());
-  result(name, before);
+  st_result(name, before);
 }
 
 static void test_st_reset(void) {
@@ -1824,6 +1912,12 @@ static void test_st_reset(void) {
   st_pulse(1);
   st_idle(200);
   check(sby_model_st_num_candidates() == 6, name, "candidate with ENABLE reset");
+
+  /* command timestamps below zero wrap: 5 + 1 - 128 and 0 + 1 - 4 */
+  check(sby_model_st_event_ts(first + 5, 128) == 65414 &&
+            sby_model_st_event_ts(first, 4) == 65533,
+        name, "command timestamps %d %d after reset",
+        sby_model_st_event_ts(first + 5, 128), sby_model_st_event_ts(first, 4));
   st_regs = (st_regs_t){1, 0xff, 30, 2};
   st_cycle_in(1, 0, 1, 0, 0);
   long long p = st_now;
@@ -1832,9 +1926,7 @@ static void test_st_reset(void) {
   check(st_state(6, &pulse, &strobe, &tag, &ts) == SBY_ST_DUE && pulse == p &&
             tag == 0 && ts == (int)(p - first),
         name, "after reset: pulse %lld tag %d ts %d", pulse - p, tag, ts);
-  check(sby_model_st_errors() == 0, name, "%d model errors",
-        sby_model_st_errors());
-  result(name, before);
+  st_result(name, before);
 }
 
 static void test_st_tag_wrap(void) {
@@ -1859,7 +1951,7 @@ static void test_st_tag_wrap(void) {
     ok = ok && sby_model_st_find(tag, ts, k > 0 ? k - 1 : 0) == k;
     check(ok, name, "candidate %d not found by tag and timestamp", k);
   }
-  result(name, before);
+  st_result(name, before);
 }
 
 static void test_st_timestamp(void) {
@@ -1906,9 +1998,7 @@ static void test_st_timestamp(void) {
   st_idle(65536);
   check(sby_model_st_timestamp(st_now - 1) == sby_model_st_timestamp(st_now - 65537),
         name, "no lap of 65536");
-  check(sby_model_st_errors() == 0, name, "%d model errors",
-        sby_model_st_errors());
-  result(name, before);
+  st_result(name, before);
 }
 
 /* The plan's register-level unit: port register, dead counter, a ring of
