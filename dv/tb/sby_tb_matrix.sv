@@ -92,6 +92,14 @@ module sby_tb_matrix (
     foreach (last_status_due[c]) last_status_due[c] = 0;
   end
 
+  // A pulse in a group that SELF_TRIG enables, with ENABLE set, judged in
+  // the cycle after the pulse
+  function automatic bit st_candidate_cycle(longint pulse);
+    if (!st_pulses.exists(pulse)) return 0;
+    if ((sb.value_at(ADDR_SELF_TRIG, pulse + 1) & SELF_TRIG_ENABLE) == 0) return 0;
+    return (st_pulses[pulse] & sb.enabled_columns(pulse + 1)) != 0;
+  endfunction
+
   function automatic int extra_latency();
     return (col_extra_latency > 0) ? timing_rng.below(col_extra_latency + 1) : 0;
   endfunction
@@ -362,6 +370,16 @@ module sby_tb_matrix (
     // Trigger strobe
     directed = sb.gen.directed.size();
     marked = cycle - longint'(st_latency);
+
+    // A strobe that no trigger command can own is a self-trigger's, whatever
+    // the predictor holds, so it is checked ahead of the scoreboard
+    if (st_on && i_rst_n && i_mat_trig && sb.strobe_is_self(cycle) && !st_candidate_cycle(marked))
+      tb_fail($sformatf(
+              "strobe in cycle %0d with no trigger command to own it marks cycle %0d, which had no pulse in an enabled group with ENABLE set",
+              cycle,
+              marked
+              ));
+
     latency_hits = null;
     if (st_on) latency_hits = st_hits.exists(marked) ? st_hits[marked] : st_empty;
     trig = sb.trigger_slot(cycle, i_mat_trig, int'(i_mat_trig_itag), latency_hits);

@@ -374,6 +374,15 @@ class sby_tb_scoreboard;
     return columns;
   endfunction
 
+  // No trigger command can own a strobe when none was decided in the cycle
+  // before, or when ENABLE refused the one decided there
+  function bit strobe_is_self(longint now);
+    if ((value_at(ADDR_SELF_TRIG, now - 1) & SELF_TRIG_ENABLE) != 0) return 1;
+    foreach (pending_triggers[i])
+    if (pending_triggers[i].cycle == now - 2 && pending_triggers[i].decoded) return 0;
+    return 1;
+  endfunction
+
   // Columns whose pulses a candidate of the given cycle sees
   function bit [MATRIX_CCOLS-1:0] enabled_columns(longint when);
     return group_columns(value_at(ADDR_SELF_TRIG, when) >> SELF_TRIG_GROUPS_LSB);
