@@ -81,6 +81,7 @@ class sby_tb_scoreboard;
   int st_refused_count;
   int cmd_refused_count;  // trigger commands refused by the mode or by a due self-trigger
   int st_found_count;  // events found again by tag and timestamp
+  int st_output_refusals;  // candidates that no event carries, -1 where not every event has a timestamp
   sby_tb_region_t st_refused_regions[$];  // injected hits of the refused cycles
   int st_refused_owner[$];  // candidate of each of those regions
   bit last_slot_self;  // the strobe of the last slot was a self-trigger
@@ -173,6 +174,7 @@ class sby_tb_scoreboard;
     st_refused_count = 0;
     cmd_refused_count = 0;
     st_found_count = 0;
+    st_output_refusals = -1;
     st_refused_regions.delete();
     st_refused_owner.delete();
     st_write_cycles.delete();
@@ -1170,7 +1172,78 @@ class sby_tb_scoreboard;
         end
       end
     end
+    check_output_refusals();
     st_model_compare();
+  endfunction
+
+  // Refusals from the output. Walking the decoded events in order, an event
+  // takes the next due candidate with its tag and timestamp, and a candidate
+  // that no event takes was refused. The walk needs a timestamp in every
+  // event, and it must give exactly the candidates without a strobe.
+  function void check_output_refusals();
+    int candidate_of[int];  // the C predictor's number to the scoreboard's
+    bit has_event[int];
+    int num_events = sby_dec_num_events();
+    int found = st_model_base - 1;
+    int model;
+    int c;
+    int refused = 0;
+    int tag;
+    int truncated;
+    int regions;
+    int stream;
+    int first;
+    if (st_candidates.size() == 0) return;
+    for (int ev = 0; ev < num_events; ev++) if (sby_dec_get_event_ts(ev) < 0) return;
+    foreach (st_candidates[i]) candidate_of[st_candidates[i].model_index] = i;
+
+    // Events of trigger commands match no candidate and are passed over
+    for (int ev = 0; ev < num_events; ev++) begin
+      sby_dec_get_event(ev, tag, truncated, regions, stream, first);
+      model = sby_st_find(tag, sby_dec_get_event_ts(ev), found + 1);
+      if (model < 0) continue;
+      found = model;
+      if (!candidate_of.exists(model))
+        tb_fail($sformatf("event %0d (tag 0x%02h, timestamp 0x%04h) is the C predictor's candidate %0d, which the scoreboard never saw due",
+                          ev, tag, sby_dec_get_event_ts(ev), model));
+      c = candidate_of[model];
+      has_event[c] = 1;
+      if (st_candidates[c].outcome != 1)
+        tb_fail($sformatf(
+                "event %0d (tag 0x%02h, timestamp 0x%04h) belongs to the self-trigger of cycle %0d, which had no strobe in cycle %0d",
+                ev,
+                tag,
+                sby_dec_get_event_ts(ev),
+                st_candidates[c].pulse,
+                st_candidates[c].strobe
+                ));
+      if (st_candidates[c].index != ev)
+        tb_fail($sformatf(
+                "event %0d (tag 0x%02h, timestamp 0x%04h) belongs to the self-trigger of cycle %0d, which strobed as trigger %0d",
+                ev,
+                tag,
+                sby_dec_get_event_ts(ev),
+                st_candidates[c].pulse,
+                st_candidates[c].index
+                ));
+    end
+
+    foreach (st_candidates[i])
+    if (!has_event.exists(i)) begin
+      refused++;
+      if (st_candidates[i].outcome == 1)
+        tb_fail($sformatf(
+                "self-trigger of cycle %0d (tag 0x%02h, timestamp 0x%04h) strobed in cycle %0d and no event carries its tag and timestamp",
+                st_candidates[i].pulse,
+                st_candidates[i].tag,
+                st_candidates[i].ts,
+                st_candidates[i].strobe
+                ));
+    end
+    if (refused != st_refused_count)
+      tb_fail($sformatf("%0d self-triggers have no event, %0d had no strobe", refused,
+                        st_refused_count));
+    st_output_refusals = refused;
   endfunction
 
   // Longest time from a pulse to the last block that holds a bit of its

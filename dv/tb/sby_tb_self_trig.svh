@@ -172,5 +172,10 @@
     if ((sb.shadow[ADDR_FORMAT] & FORMAT_TIMESTAMP) != 0 && sb.st_accepted_count > 0 &&
         sb.st_found_count == 0)
       tb_fail("no self-triggered event was found again by its tag and timestamp");
+    if (sb.st_output_refusals >= 0)
+      $display("refusals taken from the output: %0d self-triggers with no event",
+               sb.st_output_refusals);
+    else if (sb.st_candidates.size() > 0)
+      $display("refusals not taken from the output: an event carries no timestamp");
     st_report_latency();
   endtask
