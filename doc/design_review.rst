@@ -396,9 +396,10 @@ under ``dv/unit``). A formal task is named by its directory under
        orders events further apart.
      - medium
      - The field stays 16 bits. A receiver extends it by the event's
-       arrival time, which is exact while an event leaves within 32,768
-       cycles of its pulse. The specification states the bound and the
-       conditions under which the chip keeps it.
+       arrival time, which is exact while the event arrives less than
+       65,536 cycles after its pulse. The chip's share of that is 32,768 cycles, and
+       the specification states the conditions under which the chip keeps
+       it.
      - ``top_st_timestamp_wrap`` (the counter runs through its wrap with
        events on both sides), and every self-triggered test prints its
        longest pulse-to-lane time against the bound

@@ -229,10 +229,9 @@ and at most one trigger is accepted per cycle. A self-trigger is decided in
 the cycle in which it falls due, with the same rule of 64 in flight. A trigger
 command is also refused while ``SELF_TRIG.ENABLE`` is set and when a
 self-trigger is decided in the same cycle, as given under "Self-triggered
-mode". ``TRIG_ACCEPTED`` and ``TRIG_REFUSED`` count triggers of both kinds,
-and ``TRIG_REFUSED`` counts two in a cycle in which a trigger command and a
-self-trigger are both refused. Accepted triggers of both kinds share the ITAG
-ring, the strobe and the trigger order.
+mode". ``TRIG_ACCEPTED`` and ``TRIG_REFUSED`` count triggers of both kinds.
+Accepted triggers of both kinds share the ITAG ring, the strobe and the
+trigger order.
 
 Column bus
 ----------
@@ -673,9 +672,9 @@ long discriminator output gives one pulse. The matrix keeps every hit in its
 latency buffer, and a strobe on ``o_mat_trig`` in cycle T marks the hits
 whose pulse was in cycle T - L, where L is the matrix latency. Software sets
 ``SELF_TRIG_DELAY`` to L, so that every self-trigger marks the hits of its
-own pulse cycle. The register takes 4 to 1023. The minimum is the depth of
-the path from the port to the strobe, so the block serves a matrix latency
-of 4 to 1023 cycles.
+own pulse cycle. The block therefore serves a matrix latency within the
+register's range (see "Registers"), whose minimum is the depth of the path
+from the port to the strobe.
 
 Candidates. In this section P is a cycle with a pulse on ``i_hit_or`` and D
 is the value that ``SELF_TRIG_DELAY`` holds in cycle P + 1. The pulses are
@@ -710,7 +709,7 @@ late would mark the hits of another cycle. An accepted self-trigger gives
 with every other trigger. A due self-trigger is decided whatever ``ENABLE``
 holds in its due cycle, and one that falls due with 64 in flight is refused.
 ``TRIG_REFUSED`` counts it, no strobe is given, its hits are never marked and
-it produces no event. A retirement in the same cycle does not rescue it.
+it produces no event.
 
 .. list-table::
    :header-rows: 1
@@ -742,12 +741,11 @@ symbol, as in triggered mode. It is refused when, in that cycle,
 counts it, no strobe is given and it produces no event. When a refused
 command and a self-trigger refused with 64 in flight meet in one cycle,
 ``TRIG_REFUSED`` counts two. A trigger decided in cycle t sees the ``ENABLE``
-value that the register holds in cycle t. A write is applied at the second
-edge after its last symbol and commands follow one another on the port, so a
-trigger command that comes before an ``ENABLE`` write on the port sees the
-old value and one that comes after it sees the new value. Trigger commands
-accepted before ``ENABLE`` rises are read out as usual, in trigger order
-ahead of the self-triggers accepted after them.
+value that the register holds in cycle t. Because commands follow one
+another on the port, a trigger command that comes before an ``ENABLE`` write
+sees the old value and one that comes after it sees the new value. Trigger
+commands accepted before ``ENABLE`` rises are read out as usual, in trigger
+order ahead of the self-triggers accepted after them.
 
 Timestamp counter. The counter is 16 bits, triplicated and voted. It counts
 one per clock cycle in both modes and wraps from ``16'hFFFF`` to 0 every
@@ -771,10 +769,9 @@ The timestamp is stored at acceptance beside the trigger tag, and the event
 carries it unchanged. ``FORMAT.TIMESTAMP`` puts it into the stream, as given
 under "Stream format".
 
-Extending the timestamp. The field wraps every 819.2 us, so a receiver
-extends it by the time at which the event arrives. It takes as the event's
-time the latest count, at or before the arrival, that equals the field
-modulo 65,536. This is exact while the arrival comes less than 65,536 cycles
+Extending the timestamp. Because the field wraps, a receiver extends it by
+the time at which the event arrives. It takes as the event's time the latest
+count, at or before the arrival, that equals the field modulo 65,536. This is exact while the arrival comes less than 65,536 cycles
 after the cycle that the timestamp names. The block keeps its share, the
 pulse-to-lane time, below 32,768 cycles, and leaves the other half of the
 wrap to the path from the lanes to the receiver and to the offset of the
@@ -788,7 +785,7 @@ that holds a bit of the event. The block keeps it below 32,768 cycles when:
 * the trigger rate and the occupancy stay within what the readout and the
   lanes sustain, so that no backlog builds up and the 64 triggers that can be
   in flight after a burst are read out well within the bound
-* ``SELF_TRIG_DELAY`` stays well below the bound, as its maximum of 1023 does
+* ``SELF_TRIG_DELAY`` stays well below the bound, as its maximum does
 * the ToT histogram does not hold the readout (``HIST_CTRL.ENABLE`` clear, or
   a window that few regions fall into)
 
@@ -823,8 +820,7 @@ branch is off and the pulses on ``i_hit_or`` are not looked at. The timestamp
 counter's 48 flops run on the free-running clock in both modes, and the
 trigger table, which holds the timestamps beside the tags, is clocked per
 trigger as before. In self-triggered mode the rest of the block wakes per
-trigger as in triggered mode, and the self-trigger branch runs in every
-cycle.
+trigger as in triggered mode.
 
 Stream format
 -------------
@@ -838,9 +834,9 @@ Per event:
 #. The tag. The first event of a stream starts with its 8-bit trigger tag.
    Every later event of the stream starts with an 11-bit internal-tag field,
    ``3'b111`` followed by the 8-bit trigger tag.
-#. The timestamp, only when the stream's format has ``FORMAT.TIMESTAMP``
-   set: the event's 16-bit timestamp (see "Self-triggered mode"), right after
-   the tag field, in every event of the stream.
+#. The timestamp. When the stream's format has ``FORMAT.TIMESTAMP`` set,
+   every event of the stream carries its 16-bit timestamp (see
+   "Self-triggered mode") right after the tag field.
 #. The event's regions, in ascending ccol and, within a ccol, ascending qrow.
    For each region:
 

@@ -1317,67 +1317,69 @@ which a load of V is held).
        apart with the oldest event held by its status answer on ccol 20, the
        retirement time measured with ``IN_FLIGHT`` reads, then a 65th pulse
        decided from two cycles before to two after the retirement edge
-     - 64 read in flight before the answer; the 65th accepted when the
+     - 64 read in flight before the answer. The 65th is accepted when the
        retirement is at an earlier edge and refused when it is at the edge
-       that ends its decision cycle or later; ``TRIG_REFUSED`` equal to the
+       that ends its decision cycle or later, and ``TRIG_REFUSED`` equals the
        refusals
    * - ``top_st_enable_clear_pulse``
      - gating on, delay 4 and 128: ENABLE cleared with a pulse in W - 4 to
        W + 1, the branch checked off, ENABLE set again with no pulse, or with
-       pulses in W - 1, W and W + 1; then ``SELF_TRIG_DELAY`` written again
+       pulses in W - 1, W and W + 1, then ``SELF_TRIG_DELAY`` written again
        with pulses in W - 40 and W - 2
-     - a strobe only for a pulse with P + 1 < W and P + D - 1 <= W; the
-       self-trigger branch off from W + 4 until the next write; no strobe
-       without a new pulse; the pulses in W - 1 and W ignored and the one in
-       W + 1 strobed, so no dead time was left; the pending candidate dropped
+     - a strobe only for a pulse with P + 1 < W and P + D - 1 <= W. The
+       self-trigger branch is off from W + 4 until the next write, and no
+       strobe comes without a new pulse. The pulses in W - 1 and W are
+       ignored and the one in W + 1 strobed, so no dead time was left. The
+       pending candidate is dropped
    * - ``top_st_enable_clear_in_flight``
      - 26 self-triggers behind held lanes, then a command, a write that
-       clears ENABLE and a command; pulses due in W - 11, W and W + 33, and
-       in W - 1, W + 1 and W + 6; five more commands, then ENABLE set and
-       one pulse
-     - the command before the write refused and the one after it accepted;
-       the candidates due by W strobed and the later one dropped; the events
-       in trigger order, self-triggers with tags 0 to 25, the commands, and
-       the last self-trigger with tag 26
+       clears ENABLE and a command, with pulses due in W - 11, W and W + 33,
+       and in W - 1, W + 1 and W + 6. Then five more commands, ENABLE set
+       and one pulse
+     - the command before the write refused and the one after it accepted.
+       The candidates due by W strobe and the later one is dropped. The
+       events leave in trigger order, self-triggers with tags 0 to 25, the
+       commands, and the last self-trigger with tag 26
    * - ``top_st_write_unchanged``
      - delay 100, dead time 60, a pulse in every cycle from W - 130 to
        W + 129 around a write of SELF_TRIG, SELF_TRIG_DELAY and
        SELF_TRIG_DEAD with the values they hold, and around a TIMESTAMP
        write
      - for the three registers, the candidates due after W dropped, the
-       pulses in W - 1 and W ignored and W + 1 the next candidate; for the
-       TIMESTAMP write the train's candidates kept, with the loaded count
+       pulses in W - 1 and W ignored and W + 1 the next candidate. For the
+       TIMESTAMP write the train's candidates are kept, with the loaded
+       count
    * - ``top_st_delay_write_due``
      - SELF_TRIG_DELAY written from 100 to 40, 40 to 100, 1023 to 4 and 4
        to 1023, each with a candidate due in W - 1, W or W + 1, an earlier
        candidate and a pulse in W + 1
      - the candidates due by W strobe in P + D0, the one due in W with the
        timestamp C(P) + D0 - D1, the one due in W + 1 dropped, the pulse in
-       W + 1 strobed in P + D1; every event's tag is its index
+       W + 1 strobed in P + D1, and every event's tag its index
    * - ``top_st_cmd_refused``
      - trigger commands with ENABLE set, alone and decided in the due cycle
-       of a self-trigger; 64 in flight behind held lanes and twice a command
-       decided in the due cycle of a refused self-trigger; 20 commands in
-       flight when ENABLE is set, with commands right before and right after
-       the write; ENABLE cleared and commands again
+       of a self-trigger. Then 64 in flight behind held lanes and twice a
+       command decided in the due cycle of a refused self-trigger, 20
+       commands in flight when ENABLE is set, with commands right before and
+       right after the write, and ENABLE cleared and commands again
      - no strobe and no event for a refused command, and no event with the
-       tag of one; ``TRIG_REFUSED`` counts every command and two per cycle
-       with 64 in flight; ``IN_FLIGHT`` reads 64; the command before the
-       write accepted and the one after it refused; every event in trigger
-       order with C(t) + 1 - D
+       tag of one. ``TRIG_REFUSED`` counts every command and two per cycle
+       with 64 in flight, and ``IN_FLIGHT`` reads 64. The command before the
+       write is accepted and the one after it refused, and every event leaves
+       in trigger order with C(t) + 1 - D
    * - ``top_st_timestamp_load``
      - delay 200, dead time 2, three TIMESTAMP loads (one of 0) with pulses
        150, 100 and 47 cycles before W, decisions in W - 2 to W + 4 (a
-       strobe in W) and a pulse after W; two loads in a row
-     - strobes in P + D unchanged; a decision before W carries the old
-       count, one in W or later V + P - W; each TIMESTAMP read returns the
-       count of the cycle after its last symbol
+       strobe in W) and a pulse after W, and two loads in a row
+     - strobes in P + D unchanged. A decision before W carries the old
+       count, and one in W or later V + P - W. Each TIMESTAMP read returns
+       the count of the cycle after its last symbol
    * - ``top_st_timestamp_wrap``
      - delay 100, a load 800 cycles below the wrap and pulses every 20
        cycles while the counter runs through it, then a load of 0xFF80 with
        candidates pending and pulses on both sides of the next wrap
      - at least four events just below and four just above the wraps, each
-       with C(P) modulo 65,536; TIMESTAMP read on both sides
+       with C(P) modulo 65,536, and TIMESTAMP read on both sides
    * - ``top_st_format_ts_backlog``
      - four events per stream behind held lanes, FORMAT.TIMESTAMP cleared,
        set and cleared while the backlog waits (seed 2 at four lanes in
@@ -1387,18 +1389,19 @@ which a load of V is held).
    * - ``top_ts_triggered``
      - triggered mode, FORMAT.TIMESTAMP set, command triggers with
        ``SELF_TRIG_DELAY`` 1023 right after reset, 4, 128, 77 after a load of
-       5, and 1023 after a random load; then triggers with the bit clear
-     - C(t) + 1 - D for every event, wrapping below zero after reset; no
+       5, and 1023 after a random load, then triggers with the bit clear
+     - C(t) + 1 - D for every event, wrapping below zero after reset, and no
        timestamp with the bit clear
    * - ``top_st_clear``
-     - the clear's cycle measured on the idle chip; strobes of self-triggers
-       from three cycles before to three after ``o_mat_clear``, each with a
-       second event 30 cycles earlier; 30 events behind held lanes, a
-       clear, and self-triggers due every 13 cycles during its drain
-     - ``o_mat_clear`` in the cycle after the clear symbol; a strobe up to
-       the clear's cycle (in it at least once) gives a truncated event, a
-       later one a whole event; the 30 events truncated and every
-       self-trigger of the drain read out whole
+     - the clear's cycle measured on the idle chip, then strobes of
+       self-triggers from three cycles before to three after
+       ``o_mat_clear``, each with a second event 30 cycles earlier. Then 30
+       events behind held lanes, a clear, and self-triggers due every 13
+       cycles during its drain
+     - ``o_mat_clear`` in the cycle after the clear symbol. A strobe up to
+       the clear's cycle (in it at least once) gives a truncated event and a
+       later one a whole event. The 30 events are truncated and every
+       self-trigger of the drain is read out whole
    * - ``top_st_link_test``
      - 100 pulses 20 cycles apart during a PRBS7 test on lane 0
      - the first 64 strobe, each pulse strobes in P + D or is refused,
@@ -1410,15 +1413,15 @@ which a load of V is held).
        cycles, pulses in the last reset cycle and the first cycle after it,
        sync then, reads of SELF_TRIG and TIMESTAMP, in two rounds a SELF_TRIG
        write with ENABLE first and pulses in W - 1 and W + 2
-     - no strobe after a reset but the one of W + 2; SELF_TRIG at its reset
-       value or the written one; TIMESTAMP the count from the first cycle
-       after reset; the tags after the last reset count from 0
+     - no strobe after a reset but the one of W + 2. SELF_TRIG reads its
+       reset value or the written one, TIMESTAMP the count from the first
+       cycle after reset, and the tags after the last reset count from 0
    * - ``top_st_power_low_occ``
      - the mode on with dead time 2, a pulse cycle every 80 cycles on
        average (at least one cluster at 1e-6), the window of
        ``top_power_low_occ``
      - the fraction of clock-enabled flops and of the self-trigger branch
-       printed, every pulse strobed; there is no target for this mode
+       printed, and every pulse strobed. There is no target for this mode
    * - ``top_upsets``
      - after its own upsets, one copy of the timestamp counter and one copy
        of the timestamp entry of a trigger in flight flipped for one edge
