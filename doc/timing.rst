@@ -268,7 +268,7 @@ the ToT histogram`_, and the others are grouped below by budget.
      - 1.0
    * - ``regs.o_clk_req``
      - ``power_ctrl.i_req``
-     - 5.0
+     - 6.0
      - 1.0
    * - ``regs.o_hist_clk_req``, through the OR of the histogram's branch
      - ``power_ctrl.i_req``
@@ -368,13 +368,18 @@ The registers' clock request is an OR of flops and of the voters' disagree
 flags, since the status events reach it through the capture's ``o_any`` flop
 (Sibuyan-ROC microarchitecture, "ToT histogram"). Its inputs from other units
 (the decoder's read and write, ``o_any`` and the histogram's strobes) leave
-flops and arrive at the plain 3.0 ns, so ``o_clk_req`` gets 5.0 ns instead of
-10.5 ns, which leaves 2.0 ns for the OR behind those inputs. In
-``make unit-timing`` the request leaves the unit 3.94 ns after the edge
-before sizing and 3.73 ns after, from ``i_wr`` through two fanout buffers
-and the OR, and 0.86 ns after the edge from the unit's own flops. With the
-events in the OR it left at 9.72 ns of its 10.5 ns, and the layout missed by
-0.04 ns on the path from ``i_hit_limit_trunc``.
+flops and arrive at the plain 3.0 ns, so ``o_clk_req`` gets 6.0 ns instead of
+10.5 ns, which leaves 3.0 ns for the OR behind those inputs. It had 5.0 ns
+until the write flop and the disagree flags of the self-triggered mode's
+registers made the OR six gates deep, and the registers' first layout on the
+mode's RTL in ``make pnr`` then missed slow-corner setup on the path from
+``i_status_any``. The per-unit results below come from a run with 5.0 ns, and
+no run with 6.0 ns is reported here. Before the mode, ``make unit-timing``
+showed the request leaving the unit 3.94 ns after the edge before sizing and
+3.73 ns after, from ``i_wr`` through two fanout buffers and the OR, and
+0.86 ns after the edge from the unit's own flops. With the events in the OR
+it left at 9.72 ns of its 10.5 ns, and the layout missed by 0.04 ns on the
+path from ``i_hit_limit_trunc``.
 
 ``make unit-timing`` merges the three copies of each triplicated register of
 ``sby_regs`` (302 flops in its netlist against 504 in the flop table), so the
@@ -508,8 +513,7 @@ an OR in ``sby_top``.
      - 1.0
 
 These budgets were set by the rules of `Port budgets`_. In ``make
-unit-timing`` the self-trigger unit keeps +5.75 ns after sizing and the
-timestamp counter +1.16 ns (on ``i_delay`` to ``o_event_ts``), and every
+unit-timing`` both units meet their budgets (`Per-unit results`_), and every
 connection above fits its pair of budgets.
 
 How unit results compose
@@ -642,7 +646,7 @@ sizing the reset is buffered and timed like any other input.
      - ``i_ready`` to ``o_ready``
      - 33
 
-All 16 units meet 12.5 ns after sizing, and every connection in the list
+All 18 units meet 12.5 ns after sizing, and every connection in the list
 above leaves the margin. The two sides of the view and pop loop
 were measured by ``./syn/unit_timing.sh sby_eoc_buffer sby_event_builder``,
 the script of ``make unit-timing`` run on those two units, on the registered
