@@ -1285,6 +1285,11 @@ which a load of V is held).
      - clusters at the dead-time spacing for DEAD 2, 3, 7 and 16, with an
        extra hit cycle at P + DEAD in every third gap
      - candidates exactly DEAD + 1 apart, the extra cycles ignored
+   * - ``top_st_dead_spacing_sweep``
+     - the bursts of ``top_st_dead_spacing`` for DEAD 2, 3, 7 and 16 in one
+       run, at one lane, four lanes in tree mode, four lanes with ToT off
+       and one lane in tree mode with ToT off (seeds 1 to 4)
+     - as ``top_st_dead_spacing`` for every DEAD, with no refusal
    * - ``top_st_group_mask``
      - pulses in masked and unmasked groups, alone and in one cycle
      - a candidate only with an unmasked pulse, and its event holds the

@@ -2453,6 +2453,7 @@ module sby_tb_tests (
   `include "sby_tb_self_trig.svh"
   `include "sby_tb_tests_st.svh"
   `include "sby_tb_tests_st_more.svh"
+  `include "sby_tb_tests_st_audit.svh"
 
   // MAIN
   initial begin
@@ -2521,6 +2522,7 @@ module sby_tb_tests (
         if (!found) run_hist_more_test(test_name, found);
         if (!found) run_st_test(test_name, found);
         if (!found) run_st_more_test(test_name, found);
+        if (!found) run_st_audit_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase
