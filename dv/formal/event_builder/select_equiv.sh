@@ -172,12 +172,44 @@ for name in sorted(n for n in signals if n.startswith("gold_") and not n.endswit
 PY
 }
 
+# GOLD AND GATE BLOCKS
+# One block per side, alike but for the side's name. Only the ports and the
+# listed state registers keep their names, and the count of 18 catches a
+# register that was renamed or lost in either copy.
+side_block() {
+  local side=$1 size=$2
+  local state="w:head_r w:group_r w:started_r w:last_r w:trunc_r w:stream_open_r w:count_r"
+  state+=" w:snap_*_r w:clear_pending_r w:boundary_r w:valid_r w:beat_r w:itag_r w:seg_last_r"
+  state+=" w:eps_r w:limit_r"
+  cat <<YS
+# ${side^^}
+read_slang -D SYNTHESIS -G NUM_GROUPS=${size} ${side}/sby_pkg.sv ${side}/sby_event_walk.sv ${side}/sby_event_select.sv ${rules} --top sby_event_select
+prep -top sby_event_select
+flatten
+chformal -lower
+opt_clean
+select -set state ${state}
+tee -q -o rules_${side}_${size}.txt select -list t:\$assume
+tee -q -o extra_flops_${side}_${size}.txt select -list t:*dff* %co:+[Q] w:* %i @state %d
+rename -hide w:* @state %d
+rename -hide c:*
+select -assert-count 18 @state
+rename sby_event_select ${side}
+design -stash ${side}
+
+YS
+}
+
 # RUNS
 status=0
 for size in ${sizes}; do
   script="${out}/select_equiv_${size}.ys"
   log="${out}/select_equiv_${size}.log"
-  sed -e "s/@NUM_GROUPS@/${size}/g" -e "s/@RULES@/${rules}/g" "${here}/select_equiv.ys" >"${script}"
+  : >"${script}"
+  for side in gold gate; do
+    side_block "${side}" "${size}" >>"${script}"
+  done
+  cat "${here}/select_equiv.ys" >>"${script}"
   rm -f "${out}"/extra_flops_{gold,gate}_"${size}".txt "${out}"/rules_{gold,gate}_"${size}".txt
   start=$(date +%s)
   (cd "${out}" && timeout "${limit}" nice -n 10 yosys -q -l "${log}" "${script}") >/dev/null 2>&1
