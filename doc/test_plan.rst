@@ -1495,6 +1495,107 @@ pending from its pulse to its strobe unless a clearing write was held after
 its pulse. A write counts as held two cycles after its last symbol. A pulse
 is a cycle with an ``i_hit_or`` bit high in an unmasked group.
 
+Formal checks of the self-triggered mode
+----------------------------------------
+
+We prove ``sby_self_trigger`` at a reduced ring against a reference built
+from its ports: the candidates of the ports, a shift register of them, and
+counters of the cycles since the last candidate and since the last request.
+The reference is kept in the unit's assertion section, where every property
+also has a concurrent form, so the same rules are checked in every top-level
+test at the full ring of 1,024 bits. The harness in ``dv/formal/self_trigger``
+adds the invariants (``a_inv_*``) that close the induction. They are lemmas
+of the proof and have no simulation form.
+
+The task ``prove`` runs a ring of 32 bits with every delay of 4 to 31 and
+every dead time of 2 to 255, and is unbounded (k-induction, depth 2). The
+task ``spacing`` checks the unit's properties and ``a_request_spacing``
+again at a ring of 16 bits and dead times of 2 to 5, bounded at depth 40,
+which is past two ring lengths. ``cover`` runs the 32-bit ring at depth 40.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - property
+     - holds in every cycle
+     - simulation form
+   * - ``a_candidate``
+     - a candidate exactly when the port register holds a pulse of an
+       unmasked group, ``ENABLE`` is set, more than the dead time has passed
+       since the last candidate and no clearing write is held
+     - ``a_candidate``
+   * - ``a_dead_time``
+     - no candidate within the dead time of the one before it
+     - ``a_dead_time``
+   * - ``a_due``
+     - a request exactly when the shift register holds a candidate of
+       D - 1 cycles before. Every candidate therefore gives one request, in
+       its due cycle (strobe in P + D) and in candidate order, and no request
+       comes without one. A clearing write or reset empties the shift
+       register, so a candidate due after it gives none, while one due in
+       the write's own cycle is still requested
+     - ``a_due``
+   * - ``a_request_spacing``
+     - two requests are more than the dead time apart unless a clearing
+       write or reset came between them
+     - ``a_request_spacing``
+   * - ``a_cleared``
+     - port register, dead counter, ring and due flop empty after a clearing
+       write or reset
+     - ``a_write_clears``, ``a_reset_clears``
+   * - ``a_tag``
+     - the tag counts the requests since reset
+     - ``a_tag_step``, ``a_tag_held``, ``a_reset_clears``
+   * - ``a_write_misses_read``
+     - a candidate is never written to the ring bit read in the same cycle
+     - ``a_write_misses_read``
+   * - ``a_clk_req``, ``a_off_empty``
+     - the clock request, and an empty ring and dead counter while the
+       branch is off
+     - ``a_clk_req``, ``a_off_empty``
+
+The timestamp counter is proved unbounded (``timestamp/prove``, pdr) with an
+upset in any one copy: the count, ``o_event_ts`` and ``o_disagree``. The
+first two run in simulation as ``a_count`` and ``a_event_ts``. The upsets are
+placed by the proof script, so in simulation ``o_disagree`` is checked only
+by ``a_repair`` and through the ``SEU_CORRECTED`` counts of ``top_upsets``. The trigger manager's proof covers both
+trigger sources and the timestamp stored beside each tag.
+
+Besides ``st_cases_cg``, the formal cover tasks below reach the meetings of
+the mode at the units, several of which the top-level tests reach without a
+cover point. Every cover is reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - meeting
+     - cover point (task)
+   * - pulse in s + 1 of a clearing write, judged in its held cycle
+     - ``c_pulse_before_write`` (``self_trigger/cover``)
+   * - self-trigger due in s + 2 of a clearing write
+     - ``c_due_in_write`` (``self_trigger/cover``)
+   * - ``SELF_TRIG_DELAY`` write with candidates pending
+     - ``c_delay_write_pending`` (``self_trigger/cover``)
+   * - ``SELF_TRIG_DEAD`` write during a dead time
+     - ``c_dead_write_in_dead`` (``self_trigger/cover``)
+   * - write of ``SELF_TRIG`` that leaves the stored value unchanged
+     - ``c_write_unchanged`` (``self_trigger/cover``)
+   * - pulses of masked and unmasked groups in one cycle, and of masked
+       groups alone
+     - ``c_masked_and_unmasked``, ``c_masked_only`` (``self_trigger/cover``)
+   * - ``ENABLE`` cleared with self-triggers pending or in flight
+     - ``c_enable_clear_pending`` (``self_trigger/cover``),
+       ``c_command_behind_self`` (``trigger_mgr/cover``)
+   * - ``ENABLE`` set with trigger commands in flight
+     - ``c_enable_with_commands`` (``trigger_mgr/cover``)
+   * - self-trigger with 64 in flight and a retirement in the same cycle
+     - ``c_full_retire_refused`` (``trigger_mgr/cover_full_retire``, depth
+       68)
+   * - write of the timestamp counter and an upset of one copy in one cycle
+     - ``c_upset_in_load`` (``timestamp/cover``)
+
 Points reached last
 -------------------
 

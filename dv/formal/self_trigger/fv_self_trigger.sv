@@ -86,6 +86,60 @@ module fv_self_trigger
   assign dead_expect = (u_dut.sva_since_r > (ST_DEAD_W + 1)'(u_dut.sva_dead_r)) ? '0 :
       (ST_DEAD_W + 1)'(u_dut.sva_dead_r) + 1'b1 - u_dut.sva_since_r;
 
+  // REQUEST SPACING
+  // The candidate of the last request may have left the history, so the
+  // spacing is carried by the oldest candidate not yet due.
+  int   read_index;
+  logic history_apart;
+  logic history_newest;
+  logic pending_apart;
+  logic last_request;
+
+  assign read_index = int'(u_dut.sva_delay_r) - DUE_LAG;
+
+  always_comb begin
+    logic later;
+
+    history_apart  = 1'b1;
+    history_newest = 1'b1;
+    pending_apart  = 1'b1;
+    later          = 1'b0;
+    for (int i = 0; i < RING; i++) begin
+      for (int j = i + 1; j < RING; j++) begin
+        if (u_dut.sva_hist_r[i] && u_dut.sva_hist_r[j] && j - i <= int'(u_dut.sva_dead_r)) begin
+          history_apart = 1'b0;
+        end
+      end
+      if (i + 1 < int'(u_dut.sva_since_r) && u_dut.sva_hist_r[i]) begin
+        history_newest = 1'b0;
+      end
+      if (i + 1 == int'(u_dut.sva_since_r) && !u_dut.sva_hist_r[i]) begin
+        history_newest = 1'b0;
+      end
+    end
+    for (int j = RING - 1; j >= 0; j--) begin
+      if (j <= read_index) begin
+        if (u_dut.sva_hist_r[j] && !later &&
+            int'(u_dut.sva_since_due_r) + read_index - j <= int'(u_dut.sva_dead_r)) begin
+          pending_apart = 1'b0;
+        end
+        later = later || u_dut.sva_hist_r[j];
+      end
+    end
+  end
+
+  assign last_request = int'(u_dut.sva_since_r) <= read_index + 1 ||
+      int'(u_dut.sva_since_due_r) + read_index + 1 >= int'(u_dut.sva_since_r);
+
+  a_inv_history_apart :
+  assert property (@(posedge i_clk) !u_dut.live_r || history_apart);
+  a_inv_history_newest :
+  assert property (@(posedge i_clk) !u_dut.live_r || history_newest);
+  a_inv_pending_apart :
+  assert property (@(posedge i_clk) !u_dut.live_r || pending_apart);
+  a_inv_last_request :
+  assert property (@(posedge i_clk) !u_dut.live_r || last_request);
+
   a_inv_ring :
   assert property (@(posedge i_clk) !u_dut.live_r || u_dut.ring_bits == ring_expect);
   a_inv_port :
@@ -98,7 +152,8 @@ module fv_self_trigger
   a_inv_cleared :
   assert property (@(posedge i_clk) !u_dut.live_r || !(reset_r || u_dut.sva_cleared_r) ||
       (u_dut.ring_r == '0 && u_dut.sva_hist_r == '0 && u_dut.sva_port_r == '0 &&
-      u_dut.sva_since_r == {1'b1, {ST_DEAD_W{1'b0}}}));
+      u_dut.sva_since_r == {1'b1, {ST_DEAD_W{1'b0}}} &&
+      u_dut.sva_since_due_r == {1'b1, {ST_DEAD_W{1'b0}}}));
   a_inv_off :
   assert property (@(posedge i_clk) !u_dut.live_r || cfg_r.enable ||
       (u_dut.ring_r == '0 && u_dut.dead_r == '0 && u_dut.sva_hist_r == '0));
@@ -135,5 +190,26 @@ module fv_self_trigger
   cover property (@(posedge i_clk) live && u_dut.candidate && u_dut.write_ptr < u_dut.ptr_r);
   c_last_word :
   cover property (@(posedge i_clk) live && u_dut.candidate && u_dut.write_ptr == PTR_W'(RING - 1));
+
+  // Meetings
+  c_pulse_before_write :
+  cover property (@(posedge i_clk) live && i_cfg_written && i_cfg.enable && u_dut.hit &&
+      u_dut.dead_r == '0);
+  c_delay_write_pending :
+  cover property (@(posedge i_clk) live && i_cfg_written && i_cfg.delay != cfg_r.delay &&
+      u_dut.ring_r != '0);
+  c_enable_clear_pending :
+  cover property (@(posedge i_clk) live && i_cfg_written && !i_cfg.enable && u_dut.ring_r != '0);
+  c_dead_write_in_dead :
+  cover property (@(posedge i_clk) live && i_cfg_written && i_cfg.dead != cfg_r.dead &&
+      u_dut.dead_r != '0);
+  c_write_unchanged :
+  cover property (@(posedge i_clk) live && i_cfg_written && i_cfg == cfg_r && u_dut.ring_r != '0);
+  c_masked_and_unmasked :
+  cover property (@(posedge i_clk) live && u_dut.candidate &&
+      (u_dut.group_hit & ~i_cfg.groups) != '0);
+  c_masked_only :
+  cover property (@(posedge i_clk) live && i_cfg.enable && u_dut.dead_r == '0 &&
+      u_dut.group_hit != '0 && !u_dut.hit);
 
 endmodule

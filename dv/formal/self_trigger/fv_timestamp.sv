@@ -36,6 +36,7 @@ module fv_timestamp
   logic load;
   logic upset;
   logic upset_r;
+  logic load_r;
   logic [TS_W-1:0] expect_r;
   logic [TS_W-1:0] previous_r;
 
@@ -50,6 +51,7 @@ module fv_timestamp
       expect_r <= load ? i_wdata : expect_r + 1'b1;
       upset_r  <= upset;
     end
+    load_r     <= load;
     previous_r <= count;
   end
 
@@ -78,6 +80,8 @@ module fv_timestamp
   cover property (@(posedge i_clk) live && i_rst_n && count == 16'h1235 && previous_r == 16'h1234);
   c_wrap :
   cover property (@(posedge i_clk) live && i_rst_n && count == '0 && previous_r == '1);
+  c_upset_in_load :
+  cover property (@(posedge i_clk) live && i_rst_n && upset_r && load_r && disagree);
   c_upset_repaired :
   cover property (@(posedge i_clk) live && upset_r && disagree && count == 16'h00FF);
 

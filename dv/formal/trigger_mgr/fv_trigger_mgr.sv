@@ -245,9 +245,23 @@ module fv_trigger_mgr
   // free, so a command and a due self-trigger can both meet the full table.
   m_full_trigger :
   assume property (@(posedge i_clk) i_trig_valid);
+`ifdef FV_FULL_RETIRE
+  // A retirement only with the table full, where it must not rescue a trigger
+  logic st_full_retire_r;
+
+  always_ff @(posedge i_clk) begin
+    st_full_retire_r <= i_rst_n && i_st_valid && !expect_free && i_retire_cnt != '0;
+  end
+
+  m_full_retire :
+  assume property (@(posedge i_clk) i_retire_cnt == '0 || !expect_free);
+
+  c_full_retire_refused :
+  cover property (@(posedge i_clk) live_r && i_rst_n && st_full_retire_r && refused == 2'd2);
+`else
   m_full_no_retire :
   assume property (@(posedge i_clk) i_retire_cnt == '0);
-  m_full_no_upset :
+`endif  m_full_no_upset :
   assume property (@(posedge i_clk) !upset && !pair_upset);
 
   c_full_refused :
@@ -268,6 +282,12 @@ module fv_trigger_mgr
   c_timestamp_read :
   cover property (@(posedge i_clk) live_r && watch_live_r && watch_st_r && watch_tag_r != '0 &&
       watch_ts_r != '0 && i_tag_rd_itag[BEAT_SLOTS-1] == i_watch_itag);
+  c_enable_with_commands :
+  cover property (@(posedge i_clk) live_r && i_rst_n && mode_refuse_r && refused == 2'd1 &&
+      in_flight != '0);
+  c_command_behind_self :
+  cover property (@(posedge i_clk) live_r && i_rst_n && watch_live_r && watch_st_r &&
+      expect_accept && i_trig_valid && !i_st_valid);
 `endif
 `else
   a_in_flight :

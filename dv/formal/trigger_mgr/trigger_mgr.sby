@@ -3,6 +3,7 @@ prove
 reset
 cover
 cover_full
+cover_full_retire
 
 [options]
 prove: mode prove
@@ -13,17 +14,21 @@ cover: mode cover
 cover: depth 10
 cover_full: mode cover
 cover_full: depth 68
+cover_full_retire: mode cover
+cover_full_retire: depth 68
 
 [engines]
 prove: smtbmc bitwuzla
 reset: smtbmc yices
 cover: smtbmc yices
 cover_full: smtbmc yices
+cover_full_retire: smtbmc yices
 
 [script]
 prove: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_tmr_copy.sv sby_tmr_reg.sv sby_trigger_mgr.sv fv_trigger_mgr.sv --top fv_trigger_mgr
 cover: read_slang -D SYNTHESIS -D FORMAL sby_pkg.sv sby_tmr_copy.sv sby_tmr_reg.sv sby_trigger_mgr.sv fv_trigger_mgr.sv --top fv_trigger_mgr
 cover_full: read_slang -D SYNTHESIS -D FORMAL -D FV_FULL_TABLE sby_pkg.sv sby_tmr_copy.sv sby_tmr_reg.sv sby_trigger_mgr.sv fv_trigger_mgr.sv --top fv_trigger_mgr
+cover_full_retire: read_slang -D SYNTHESIS -D FORMAL -D FV_FULL_TABLE -D FV_FULL_RETIRE sby_pkg.sv sby_tmr_copy.sv sby_tmr_reg.sv sby_trigger_mgr.sv fv_trigger_mgr.sv --top fv_trigger_mgr
 reset: read_slang -D SYNTHESIS -D FORMAL -D FV_RESET_OUTPUTS sby_pkg.sv sby_tmr_copy.sv sby_tmr_reg.sv sby_trigger_mgr.sv fv_trigger_mgr.sv --top fv_trigger_mgr
 prep -top fv_trigger_mgr
 flatten
