@@ -59,6 +59,13 @@ set_output_delay -clock i_clk -min [expr {-$output_min_hold}] [all_outputs]
 # gets 6.0 ns, which with the power controller's 1.0 ns stays well inside the
 # period less the wire margin.
 #
+# The trigger manager's table with its timestamps sets a core side near
+# 1,500 um in its own layout, and its clock reaches the pointer flops about
+# 1.5 ns after the port. Its voted pointers then missed their 2.0 ns by 0.49 ns
+# after the global-route repair. They get 2.8 ns, and their receivers 8.7 ns,
+# where the builder's pop keeps +0.96 ns from i_alloc_ptr in unit timing and
+# the column sequencers and EoC buffers more than 3.9 ns.
+#
 # The event timestamp leaves sby_timestamp through the counter's voter and an
 # adder, while the trigger manager only spreads it to the write data of its 64
 # table entries. The adder gets 7.0 ns and that fanout 4.5 ns.
@@ -69,6 +76,8 @@ set port_budgets {
     o_locked 3.0
   }
   sby_event_builder {
+    i_alloc_ptr 8.7
+    i_retire_ptr 8.7
     i_ent_valid 9.1
     i_ent 9.1
     i_eoc_empty 9.1
@@ -87,8 +96,8 @@ set port_budgets {
     i_ts 4.5
     o_tag_rd_tag 6.5
     o_tag_rd_ts 6.5
-    o_alloc_ptr 2.0
-    o_retire_ptr 2.0
+    o_alloc_ptr 2.8
+    o_retire_ptr 2.8
     o_in_flight 3.5
     o_accepted 7.0
     o_clk_req 10.5
@@ -115,6 +124,8 @@ set port_budgets {
     o_clk_req 6.0
   }
   sby_col_seq {
+    i_alloc_ptr 8.7
+    i_head_ptr 8.7
     o_clk_req 10.5
   }
   sby_self_trigger {
@@ -127,6 +138,7 @@ set port_budgets {
     o_disagree 3.0
   }
   sby_eoc_buffer {
+    i_alloc_ptr 8.7
     i_pop 2.1
     o_ent_valid 2.4
     o_ent 2.4
