@@ -154,12 +154,12 @@ the ToT histogram`_, and the others are grouped below by budget.
      - in (ns)
    * - ``trigger_mgr.o_alloc_ptr``
      - ``col_seq.i_alloc_ptr``, ``eoc_buffer.i_alloc_ptr``, ``event_builder.i_alloc_ptr``
-     - 2.0
-     - 9.5
+     - 2.8
+     - 8.7
    * - ``trigger_mgr.o_retire_ptr``
-     - ``col_seq.i_head_ptr``
-     - 2.0
-     - 9.5
+     - ``col_seq.i_head_ptr``, ``event_builder.i_retire_ptr``
+     - 2.8
+     - 8.7
    * - ``trigger_mgr.o_in_flight``
      - ``regs.i_in_flight``
      - 3.5
@@ -283,7 +283,13 @@ the ToT histogram`_, and the others are grouped below by budget.
 
 Most drivers in the list are a voter or one gate behind a flop. The voted
 outputs of the triplicated registers get 2.0 ns and their receivers keep the
-plain 9.5 ns. Every other driver through logic gets 3.0 ns at least, because
+plain 9.5 ns. The trigger manager's pointers are the exception. Its table
+with the timestamps gives its own layout a core side near 1,500 um and a
+clock latency near 1.5 ns at the pointer flops, and after the global-route
+repair the voted pointers still missed 2.0 ns by 0.49 ns. They get 2.8 ns
+and their receivers 8.7 ns. Before sizing, the builder keeps +0.96 ns from
+``i_alloc_ptr`` to its pop with that budget, the column sequencers +3.94 ns
+and the EoC buffers +8.2 ns. Every other driver through logic gets 3.0 ns at least, because
 after clock tree synthesis a unit's own clock latency (0.24 to 0.80 ns at the
 slow corner in the unit layouts) counts against its outputs and for its
 inputs. The status events are registered in ``sby_status_capture`` before the
