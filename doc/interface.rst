@@ -1247,7 +1247,9 @@ sync first.
 The block has one clock domain, so this reset is also the reset of the
 self-trigger unit and the timestamp counter. The register of the ``i_hit_or``
 inputs is held at zero in every cycle with ``i_rst_n`` low, so no pulse of a
-reset cycle is acted on. After reset the self-trigger unit holds no candidate
+reset cycle is acted on. Reset empties the delay ring, so a candidate that
+would fall due in a reset cycle or later gives no strobe and no event, and
+nothing counts it. After reset the self-trigger unit holds no candidate
 and no dead time, its tag counter is 0, and ``SELF_TRIG.ENABLE`` is clear, so
 no pulse is acted on until software sets it. The timestamp counter holds 0
 during reset and in the first cycle after it, and counts on from there, so
