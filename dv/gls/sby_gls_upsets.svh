@@ -82,10 +82,8 @@ endtask
 
 // UPSETS OF THE TIMESTAMP COUNTER AND TABLE
 // The counter's copies load in every cycle, so their flops are taken to
-// have no enable (SDFF_PN0). The table's copies are named by
-// SBY_TS_ENTRY_COPY0 and SBY_TS_ENTRY_COPY2 (ITAG 5), which the netlist
-// build must define, as functions of the copy's value and a task that
-// forces it. Without them the test fails.
+// have no enable (SDFF_PN0). The table entry of ITAG 5 holds the timestamp
+// above the 8-bit tag, and only its timestamp bits are flipped.
 function automatic logic [15:0] count_copy0();
   return {
       tb_top.u_dut.u_timestamp.u_count.u_copy0.\value_r[15] ,
@@ -169,20 +167,101 @@ function automatic bit count_copies_agree();
   return count_copy1() === count_copy0();
 endfunction
 
-`ifdef SBY_TS_ENTRY_COPY2
-task automatic upset_entry_copy(logic [15:0] flip);
-  `SBY_TS_ENTRY_FORCE(flip)
-endtask
-
-function automatic bit entry_copies_agree();
-  return `SBY_TS_ENTRY_COPY2 === `SBY_TS_ENTRY_COPY0;
+function automatic logic [23:0] entry_copy0();
+  return {
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[23] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[22] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[21] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[20] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[19] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[18] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[17] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[16] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[15] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[14] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[13] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[12] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[11] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[10] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[9] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[8] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[7] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[6] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[5] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[4] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[3] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[2] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[1] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy0.\value_r[0] 
+  };
 endfunction
-`else
-task automatic upset_entry_copy(logic [15:0] flip);
-  tb_fail("the timestamp table's copies are not named (SBY_TS_ENTRY_COPY0, SBY_TS_ENTRY_COPY2)");
-endtask
-
-function automatic bit entry_copies_agree();
-  return 1'b0;
+function automatic logic [23:0] entry_copy2();
+  return {
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[23] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[22] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[21] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[20] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[19] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[18] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[17] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[16] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[15] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[14] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[13] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[12] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[11] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[10] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[9] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[8] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[7] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[6] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[5] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[4] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[3] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[2] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[1] ,
+      tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\value_r[0] 
+  };
 endfunction
-`endif
+task automatic upset_entry_copy(logic [15:0] flip);
+  logic [23:0] wrong;
+  @(posedge i_clk);
+  #1;
+  wrong = entry_copy2() ^ {flip, 8'h00};
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[8]$_SDFFE_PN0P_/IQ = wrong[8];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[9]$_SDFFE_PN0P_/IQ = wrong[9];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[10]$_SDFFE_PN0P_/IQ = wrong[10];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[11]$_SDFFE_PN0P_/IQ = wrong[11];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[12]$_SDFFE_PN0P_/IQ = wrong[12];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[13]$_SDFFE_PN0P_/IQ = wrong[13];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[14]$_SDFFE_PN0P_/IQ = wrong[14];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[15]$_SDFFE_PN0P_/IQ = wrong[15];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[16]$_SDFFE_PN0P_/IQ = wrong[16];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[17]$_SDFFE_PN0P_/IQ = wrong[17];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[18]$_SDFFE_PN0P_/IQ = wrong[18];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[19]$_SDFFE_PN0P_/IQ = wrong[19];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[20]$_SDFFE_PN0P_/IQ = wrong[20];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[21]$_SDFFE_PN0P_/IQ = wrong[21];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[22]$_SDFFE_PN0P_/IQ = wrong[22];
+  force tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[23]$_SDFFE_PN0P_/IQ = wrong[23];
+  #1;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[8]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[9]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[10]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[11]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[12]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[13]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[14]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[15]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[16]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[17]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[18]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[19]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[20]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[21]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[22]$_SDFFE_PN0P_/IQ ;
+  release tb_top.u_dut.u_trigger_mgr.\g_tag[5].u_tag .u_copy2.\o_q[23]$_SDFFE_PN0P_/IQ ;
+endtask
+function automatic bit entry_copies_agree();
+  return entry_copy2() === entry_copy0();
+endfunction
