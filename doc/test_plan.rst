@@ -1256,6 +1256,15 @@ counted against ``TRIG_REFUSED`` and acceptances against ``TRIG_ACCEPTED``
 at the end of every test, and every test prints the longest pulse-to-lane
 time and fails above 32,768 cycles.
 
+Two checks do not rely on the predictor. The matrix model requires every
+strobe that no trigger command can own (none decided in the cycle before,
+or one that ``ENABLE`` refused) to mark a cycle with a pulse in an enabled
+group while ``ENABLE`` was set. When every event of a test carries its
+timestamp, the scoreboard also finds each decoded event's candidate by tag
+and timestamp, and the candidates that no event carries must be exactly the
+due self-triggers without a strobe, as many as ``TRIG_REFUSED`` counts for
+them. Each test prints whether that check ran.
+
 The tests that place a command on a cycle queue it behind idle symbols and
 take its last symbol s from the queue, so a write is held from W = s + 2, a
 trigger command is decided in s + 1 and a clear gives ``o_mat_clear`` in
