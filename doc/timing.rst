@@ -170,8 +170,8 @@ the ToT histogram`_, and the others are grouped below by budget.
      - 4.5
    * - ``trigger_mgr.o_tag_rd_tag``
      - ``event_builder.i_tag_rd_tag``
-     - 7.5
-     - 4.0
+     - 6.9
+     - 4.6
    * - ``event_builder.o_retire_cnt``
      - ``trigger_mgr.i_retire_cnt``
      - 5.5
@@ -292,8 +292,10 @@ and their receivers 8.7 ns. Before sizing, the builder keeps +0.96 ns from
 and the EoC buffers +8.2 ns. The same layout missed by 0.25 ns on the
 table's read path from ``i_tag_rd_itag`` to ``o_tag_rd_ts``, whose nets
 cross the core twice, while the builder registers the read data after less
-than 1 ns of its 5.0 ns (+4.34 ns before sizing). The read data therefore
-get 7.5 ns in the trigger manager and 4.0 ns in the builder. Every other driver through logic gets 3.0 ns at least, because
+than 1 ns of its 5.0 ns (+4.34 ns before sizing). In the builder's own
+layout, though, the hold repair put seven delay cells (4.3 ns) on them for
+their 0.2 ns input minimum, which left +0.76 ns. The read data therefore get
+6.9 ns in the trigger manager and 4.6 ns in the builder. Every other driver through logic gets 3.0 ns at least, because
 after clock tree synthesis a unit's own clock latency (0.24 to 0.80 ns at the
 slow corner in the unit layouts) counts against its outputs and for its
 inputs. The status events are registered in ``sby_status_capture`` before the
@@ -498,8 +500,8 @@ an OR in ``sby_top``.
      - 4.5
    * - ``trigger_mgr.o_tag_rd_ts``
      - ``event_builder.i_tag_rd_ts``
-     - 7.5
-     - 4.0
+     - 6.9
+     - 4.6
    * - ``regs.o_st_cfg``
      - ``self_trigger.i_cfg``, ``trigger_mgr.i_st_enable``,
        ``timestamp.i_delay``

@@ -66,9 +66,10 @@ set_output_delay -clock i_clk -min [expr {-$output_min_hold}] [all_outputs]
 # where the builder's pop keeps +0.96 ns from i_alloc_ptr in unit timing and
 # the column sequencers and EoC buffers more than 3.9 ns. In the same layout
 # the table's read path from i_tag_rd_itag to o_tag_rd_ts crosses the core
-# twice and missed its 6.5 ns by 0.25 ns, while the builder registers the
-# read data after less than 1 ns of its 5.0 ns. The read data get 7.5 ns in
-# the trigger manager and 4.0 ns in the builder.
+# twice and missed its 6.5 ns by 0.25 ns. The builder registers the read
+# data after less than 1 ns of its 5.0 ns in unit timing, but its own layout
+# put hold delay cells on them and kept +0.76 ns. The read data get 6.9 ns in
+# the trigger manager and 4.6 ns in the builder.
 #
 # The event timestamp leaves sby_timestamp through the counter's voter and an
 # adder, while the trigger manager only spreads it to the write data of its 64
@@ -85,8 +86,8 @@ set port_budgets {
     i_ent_valid 9.1
     i_ent 9.1
     i_eoc_empty 9.1
-    i_tag_rd_tag 4.0
-    i_tag_rd_ts 4.0
+    i_tag_rd_tag 4.6
+    i_tag_rd_ts 4.6
     i_ready 9.0
     o_pop 9.4
     o_retire_cnt 5.5
@@ -98,8 +99,8 @@ set port_budgets {
   sby_trigger_mgr {
     i_retire_cnt 6.0
     i_ts 4.5
-    o_tag_rd_tag 7.5
-    o_tag_rd_ts 7.5
+    o_tag_rd_tag 6.9
+    o_tag_rd_ts 6.9
     o_alloc_ptr 2.8
     o_retire_ptr 2.8
     o_in_flight 3.5
