@@ -385,8 +385,8 @@ flops and arrive at the plain 3.0 ns, so ``o_clk_req`` gets 6.0 ns instead of
 until the write flop and the disagree flags of the self-triggered mode's
 registers made the OR six gates deep, and the registers' first layout on the
 mode's RTL in ``make pnr`` then missed slow-corner setup on the path from
-``i_status_any``. The per-unit results below come from a run with 5.0 ns, and
-no run with 6.0 ns is reported here. Before the mode, ``make unit-timing``
+``i_status_any``. The per-unit results below come from a run with 6.0 ns,
+and the registers' second layout passes with +0.124 ns. Before the mode, ``make unit-timing``
 showed the request leaving the unit 3.94 ns after the edge before sizing and
 3.73 ns after, from ``i_wr`` through two fanout buffers and the OR, and
 0.86 ns after the edge from the unit's own flops. With the events in the OR
@@ -588,10 +588,10 @@ sizing the reset is buffered and timed like any other input.
      - ``i_valid`` to ``o_clk_req``
      - 231
    * - ``sby_event_builder``
-     - +1.056
-     - +1.025
+     - +1.215
+     - +0.658
      - ``i_ent`` (an ITAGL bit) to ``o_pop``
-     - 2,113
+     - 2,096
    * - ``sby_regs``
      - +1.134
      - +0.841
@@ -609,7 +609,7 @@ sizing the reset is buffered and timed like any other input.
      - 1
    * - ``sby_trigger_mgr``
      - +1.287
-     - +0.820
+     - +1.220
      - flop to ``o_in_flight``
      - 2,168
    * - ``sby_tot_packer``

@@ -141,7 +141,7 @@ testbenches.
 | ToT histogram, regions per cycle into a full window | 0.496 (seed 1, 170 regions in 343 cycles, every gap between counts 2 cycles) | one region every two cycles | `make test` (`unit_tot_hist`) |
 | ToT histogram against the C model, all 4,096 counters, `HIST_REGIONS` and `SATURATED` | no mismatch in the 28 `top_hist_` tests of seed 1 and the lane change of seed 3 (random clusters with the window at 0, in the middle and at 8960, calibration at one and four lanes, ToT off, hit limit, saturation, window edges, read-back drops, clears, resets, link test and lane change in a scan, and a `HIST_REGIONS` write, an `ENABLE` fall, a `HIST_FIRST` write and a `CLEAR` swept cycle by cycle over the counting of 13 regions); about 320,000 checks per seed of the unit test | no mismatch | `make test` (`top_hist_*`, `unit_tot_hist`) |
 | `HIST_DATA` read back-to-back (one every 3 cycles), one lane | 1,020 of 4,096 reads dropped and counted in `READBACK_DROPPED`, every block filed by its row and bin, the missing counters read again; 2,843 of 4,096 dropped behind a data backlog | every counter read, none misfiled | `make test` (`top_hist_read_back_to_back`, `top_hist_read_backlog`) |
-| Registers' clock request | leaves flops: the latest input reaching `o_clk_req` arrives at 3.73 ns after sizing (from the status capture's `o_any`, the decoder's read and write and the histogram's strobes), where the OR of nine late status events arrived at 9.72 ns; `sby_regs` +1.069 ns after sizing on `i_addr` to `o_hist_rd` | from flops | `make unit-timing` |
+| Registers' clock request | leaves flops: every term of `o_clk_req` is a flop in the registers or in the unit that drives it. With the self-triggered mode's terms the OR tree is six gates deep, so the request has 6.0 ns (5.0 ns missed by 0.086 ns in layout from `i_status_any`); `sby_regs` +1.134 ns after sizing on `i_addr` to `o_hist_rd` | from flops | `make unit-timing`, `make pnr` |
 | Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 31.2 % of 38,695 flops | none | `make test` (`top_power_high_occ`) |
 | Link test start and stop on an idle chip, one and four lanes, each test lane of four setups | test-start block presented in S + 2 on every test lane; marker in T + 2 on a lane without a pattern, and in the cycle after the pattern block presented in T + 1 is taken on a test lane (T + 2 to T + 5); the distributor's clock off before the write | S + 2 and T + 1, as the specification states | `make test` (`top_link_start_stop_idle`) |
 | Link pattern blocks checked block by block against the model, codes 1 to 7 on one, two and four lanes with serializer stalls | 2,119, 4,302 and 8,749 blocks, at least 301 per code and lane, no mismatch | no mismatch | `make test` (`top_link_patterns_one_lane`, `_two_lanes`, `_four_lanes`) |
@@ -158,42 +158,44 @@ testbenches.
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.93 to 3.94 over seeds 1 to 3 (3.04 to 3.08 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 99.8 % (472 of 473 lines, 537 of 538 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's points) | 99.8 % (477 of 478 lines, 537 of 538 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
 | Test plan cover points | 493 of 493 hit, none excluded | all hit or listed | `make coverage` |
-| Planted faults | 57 of 61 killed, 3 proved equivalent and 1 waived, none survived (29 rows of the first draw, 10 over the link test lines, 10 over the histogram, the registers' new lines, the status capture and the top's fork, and 12 over the self-triggered mode). M06 is proved equivalent by Yosys `equiv_induct`, M31 and M54 by eqy, and M53 is waived | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
-| Formal checks | 41 of 41 tasks pass (13 unbounded proofs, 14 bounded at depth 4 to 40, 14 covers), the self-trigger unit's three tasks and the timestamp counter's two among them | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 33.5 minutes on the 8 cores beside layouts on up to seven threads (lint 11 s, elab 8 s, test 1,344 s, mutants 444 s, formal 185 s, coverage 19 s), 290 passed, 0 failed. Not timed on a free machine or on two cores since the self-triggered mode added 50 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
-| Whole block: cells, flops, area | 249,541 cells, 29,996 flops, 6.46 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
-| Event builder and the eight EoC buffers (without SRAM) | 132,859 cells (24,497 and 108,362), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (24,550 buffers), before placement | +3.77 ns (column beat ITAGL to abort ITAGL), no failing endpoint, reset +5.40 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
-| Triplicated flops left after synthesis | 1,881 = 3 x 627 protected bits (the histogram's ENABLE, HIST_FIRST and HIST_ADDR add 27) | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 18 of 18 units, from +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.82 ns (block splitter). Next are the lane distributor at +0.51 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +1.06 ns on its path from the view to the pop (+1.26 ns on the release candidate before the timestamp field, +0.236 ns before the next walk was taken off the head walk's path), the self-trigger unit +5.75 ns, the timestamp counter +1.16 ns, the trigger manager +1.29 ns, the ToT histogram +1.71 ns (to its ready output) and the registers +1.13 ns (address to the histogram read strobe). Before sizing, with the reset cut, the EoC buffer shows +0.161 ns on the same path, the event builder +1.03 ns, and the other 16 units +0.57 to +5.81 ns | at least 0 | `make unit-timing` |
+| Planted faults | 57 of 61 killed, 3 proved equivalent and 1 waived, none survived (28 rows of the first draw, 10 over the link test lines, 10 over the histogram, the registers' new lines, the status capture and the top's fork, 12 over the self-triggered mode and 1 over the select's per-start slot decode). M25 left the table when the select line it planted was replaced. M06 is proved equivalent by Yosys `equiv_induct`, M31 and M54 by eqy, and M53 is waived | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
+| Formal checks | 42 of 42 tasks pass (13 unbounded proofs, 14 bounded at depth 4 to 40, 15 covers), the self-trigger unit's three tasks and the timestamp counter's two among them | all pass | `make formal` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 20.6 minutes on the 8 cores beside layout sign-offs, `make unit-timing`, `make netlist-sim` and `make power` (lint 8 s, elab 7 s, test 828 s, mutants 252 s, formal 124 s, coverage 15 s), 295 passed, 0 failed. Not timed on a free machine or on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| Whole block: cells, flops, area | 290,797 cells, 35,104 flops, 7.09 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
+| Event builder and the eight EoC buffers (without SRAM) | 134,476 cells (24,848 and 109,628), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (27,841 buffers), before placement | +3.83 ns (column status ITAGL to abort), no failing endpoint, reset +5.37 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
+| Triplicated flops left after synthesis | 5,085 = 3 x 1,695 protected bits (the timestamp table's 1,024 bits, the counter's 16 and the self-triggered registers' 28 among them) | 3 per bit | `make synth` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 18 of 18 units, from +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.82 ns (block splitter). Next are the lane distributor at +0.51 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +1.215 ns on its path from the view to the pop (+1.056 ns before the next event's slots were decoded per start, +1.263 ns on the release candidate before the timestamp field), the self-trigger unit +5.75 ns, the timestamp counter +1.16 ns, the trigger manager +1.29 ns, the ToT histogram +1.71 ns (to its ready output) and the registers +1.13 ns (address to the histogram read strobe). Before sizing, with the reset cut, the EoC buffer shows +0.161 ns on the same path, the event builder +0.658 ns, and the other 16 units +0.57 to +5.81 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 58, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake among them) | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 138 connections, 134 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
-| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
-| Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 5.87 mW at 1e-6 and 1 MHz triggers (5.06 sequential, 0.42 combinational, 0.38 clock, 0.01 SRAM), 49.7 mW at 1e-3 (37.7, 8.81, 2.81, 0.40), 100 % of 895,104 cell pins annotated from the VCD | reported | `make power` |
+| Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` (with the upsets of the timestamp counter and table) pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
+| Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 7.15 mW at 1e-6 and 1 MHz triggers (6.18 sequential, 0.52 combinational, 0.45 clock, 0.01 SRAM), 50.6 mW at 1e-3 (38.5, 8.87, 2.85, 0.40), 100 % of 1,034,990 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: on the release candidate the eight-group event builder misses slow-corner setup by 0.163 ns on three of its beat register's inputs (the view-to-pop loop now keeps +0.24 ns), and the EoC buffer misses by 0.118 ns on its pop input and by 0.034 and 0.136 ns of hold on SRAM data pins; the hit-map encoder and the trigger manager pass on the candidate's SDC, and every other unit on an SDC with the same budgets (table below, known issues) | every unit passes | `make pnr` |
 
-The cells per unit of the last `make synth` (typical-library areas) are:
+The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `0a17bf3`, and the RTL commits after it only reformat `sby_top`, reword comments and drop an unused package constant. `make netlist-sim` and `make power` read its netlist.
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
-| EoC buffer (without its SRAM) | 8 | 108,362 | 43.4 % | 16,472 | 1,878,849 |
-| stream assembler | 1 | 39,070 | 15.7 % | 2,272 | 505,766 |
-| event builder | 1 | 24,497 | 9.8 % | 1,536 | 298,910 |
-| column sequencer | 8 | 21,110 | 8.5 % | 1,712 | 302,897 |
-| trigger manager | 1 | 12,127 | 4.9 % | 1,594 | 220,722 |
-| ToT histogram (without its SRAM) | 1 | 9,444 | 3.8 % | 1,231 | 153,028 |
-| skid buffer | 4 | 9,404 | 3.8 % | 2,306 | 189,247 |
-| lane framer (with its pattern generator) | 4 | 7,900 | 3.2 % | 812 | 116,776 |
-| ToT packer | 1 | 5,743 | 2.3 % | 549 | 84,580 |
-| hit-map encoder | 1 | 5,125 | 2.1 % | 593 | 80,016 |
-| registers | 1 | 4,231 | 1.7 % | 504 | 64,203 |
-| lane distributor | 1 | 1,503 | 0.6 % | 230 | 26,411 |
-| block splitter | 1 | 533 | 0.2 % | 72 | 8,265 |
+| EoC buffer (without its SRAM) | 8 | 109,628 | 37.7 % | 16,472 | 1,862,291 |
+| stream assembler | 1 | 45,701 | 15.7 % | 2,540 | 579,198 |
+| trigger manager (with the timestamp table) | 1 | 35,298 | 12.1 % | 4,667 | 642,193 |
+| event builder | 1 | 24,848 | 8.5 % | 1,669 | 302,138 |
+| column sequencer | 8 | 21,320 | 7.3 % | 1,712 | 292,968 |
+| skid buffer | 4 | 10,391 | 3.6 % | 2,570 | 208,442 |
+| ToT histogram (without its SRAM) | 1 | 9,665 | 3.3 % | 1,231 | 155,698 |
+| lane framer (with its pattern generator) | 4 | 7,897 | 2.7 % | 812 | 116,596 |
+| self-trigger unit | 1 | 6,791 | 2.3 % | 1,099 | 114,873 |
+| ToT packer | 1 | 5,927 | 2.0 % | 614 | 88,567 |
+| hit-map encoder | 1 | 5,200 | 1.8 % | 658 | 82,594 |
+| registers | 1 | 5,132 | 1.8 % | 589 | 77,747 |
+| lane distributor | 1 | 1,463 | 0.5 % | 235 | 26,414 |
+| block splitter | 1 | 535 | 0.2 % | 73 | 8,347 |
+| timestamp counter | 1 | 501 | 0.2 % | 48 | 6,831 |
 | command decoder | 1 | 203 | 0.1 % | 37 | 3,638 |
-| status capture | 1 | 188 | 0.1 % | 76 | 4,870 |
-| power controller | 1 | 89 | 0.0 % | 0 | 1,417 |
+| status capture | 1 | 193 | 0.1 % | 78 | 5,002 |
+| power controller | 1 | 92 | 0.0 % | 0 | 1,433 |
 
 The EoC buffers now hold most of the cells. Each keeps the 12 entries that
 the builder reads in a ring with four 12:1 view muxes, where the builder
