@@ -172,7 +172,7 @@ testbenches.
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 138 connections, 134 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` (with the upsets of the timestamp counter and table) pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 7.15 mW at 1e-6 and 1 MHz triggers (6.18 sequential, 0.52 combinational, 0.45 clock, 0.01 SRAM), 50.6 mW at 1e-3 (38.5, 8.87, 2.85, 0.40), 100 % of 1,034,990 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: on the release candidate the eight-group event builder misses slow-corner setup by 0.163 ns on three of its beat register's inputs (the view-to-pop loop now keeps +0.24 ns), and the EoC buffer misses by 0.118 ns on its pop input and by 0.034 and 0.136 ns of hold on SRAM data pins; the hit-map encoder and the trigger manager pass on the candidate's SDC, and every other unit on an SDC with the same budgets (table below, known issues) | every unit passes | `make pnr` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: on the current RTL and SDC the eight-group event builder misses slow-corner setup by 0.454 ns (from `i_alloc_ptr` to its pop, behind a hold delay cell) and by 0.318 ns on its beat register, and the EoC buffer misses by 0.118 ns on its pop input and by 0.034 and 0.136 ns of hold on SRAM data pins; every other unit passes (tables below, known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `0a17bf3`, and the RTL commits after it only reformat `sby_top`, reword comments and drop an unused package constant. `make netlist-sim` and `make power` read its netlist.
 
@@ -238,20 +238,36 @@ against:
 The self-triggered mode, which landed after the candidate, changes the
 trigger manager, the registers, the event builder, the stream assembler, the
 lane distributor, the power controller, the status capture and the top, and
-adds the self-trigger unit and the timestamp counter. Its layouts are from
-`cd96305` against the current SDC `29d70f06`, which adds the mode's port
-budgets and leaves every other budget as it was. They were started from an
-earlier commit of the same change, whose `rtl/` tree is the same as
-`cd96305`'s:
+adds the self-trigger unit and the timestamp counter. After it the select
+decodes the next event's slots per start (`0a17bf3`), and the SDC gives the
+registers' clock request 6.0 ns, the trigger manager's pointers 2.8 ns with
+8.7 ns for their receivers, and the table's read data 6.9 ns in the manager
+and 4.6 ns in the builder. The units below are those whose RTL or budgets
+changed since the candidate, signed off against the current SDC
+`da13b136` with `syn/pnr.sh --signoff` after their layouts (the layouts ran
+against `29d70f06`, `54520155` or `7794834c`, which differ only in those
+budgets). The mode's units were laid out from a commit whose `rtl/` tree is
+that of `cd96305`, and the RTL commits after `0a17bf3` change no logic.
+Every other unit keeps its row above, since its RTL and budgets have not
+changed:
 
 | unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time | RTL | SDC | hold margin | verdict |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| timestamp counter | 661 | 140 | +0.161 | +0.321 | +1.234 | +0.141 | 7 min | cd96305 | 29d70f06 | 0.2 | pass |
-| power controller (29 branches) | 198 | 130 | +0.234 | +0.354 | +0.693 | +0.253 | 2 min | cd96305 | 29d70f06 | 0.2 | pass |
-| status capture | 534 | 130 | +3.206 | +0.293 | +3.991 | +0.069 | 4 min | cd96305 | 29d70f06 | 0.1 | pass |
-| lane distributor | 2,421 | 250 | +0.402 | +0.256 | +0.799 | +0.073 | 20 min | cd96305 | 29d70f06 | 0.2 | pass |
-| self-trigger unit | 8,668 | 500 | +4.544 | +0.460 | +6.789 | +0.137 | 1 h 03 | cd96305 | 29d70f06 | 0.2 | pass |
-| registers (self-trigger registers, timestamp read) | 5,648 | 410 | -0.086 | +0.412 | +1.160 | +0.111 | 32 min | cd96305 | 29d70f06 | 0.2 | FAIL, `i_status_any` to `o_clk_req` (known issues), first attempt |
+| trigger manager (timestamp table) | 43,573 | 1,530 | +0.106 | +0.612 | +1.880 | +0.244 | 1 h 49 | cd96305 | da13b136 | 0.2 | pass after the pointer and read-data budget moves. Against the SDC of its layout it missed by 0.251 ns on the table read path, and its global route had shown -0.51 ns on `o_alloc_ptr`. An earlier run was stopped in routing with no figure |
+| stream assembler | 37,697 | 1,660 | +0.823 | +0.461 | +4.370 | +0.190 | 2 h 10 | cd96305 | da13b136 | 0.2 | pass (an earlier run was stopped in routing with no figure) |
+| event builder, eight column groups | 31,427 | 1,790 | -0.454 | +0.454 | +1.322 | +0.188 | 1 h 54 | 0a17bf3 | da13b136 | 0.2 | FAIL, `i_alloc_ptr` to `o_pop` and view to the beat register (known issues); -0.318 against the SDC of the layout |
+| registers (self-trigger registers, timestamp read) | 5,656 | 410 | +0.124 | +0.397 | +1.273 | +0.114 | 28 min | cd96305 | da13b136 | 0.2 | pass, second attempt (the first missed by 0.086 ns with the request at 5.0 ns) |
+| column sequencer | 3,719 | 340 | +2.567 | +0.345 | +4.635 | +0.140 | 23 min | 2cec1b7 | da13b136 | 0.2 | pass |
+| EoC buffer, three SRAM macros | 20,054 | 1,320 | -0.118 | -0.034 | +1.287 | -0.136 | 1 h 31 | 765137a | da13b136 | 0.2, SRAM pins 0.45 | FAIL, the candidate's layout signed off again with the same figures (known issues) |
+| self-trigger unit | 8,668 | 500 | +4.544 | +0.460 | +6.789 | +0.137 | 1 h 03 | cd96305 | da13b136 | 0.2 | pass |
+| timestamp counter | 661 | 140 | +0.161 | +0.321 | +1.234 | +0.141 | 7 min | cd96305 | da13b136 | 0.2 | pass |
+| power controller (29 branches) | 198 | 130 | +0.234 | +0.354 | +0.693 | +0.253 | 2 min | cd96305 | da13b136 | 0.2 | pass |
+| status capture | 534 | 130 | +3.206 | +0.293 | +3.991 | +0.069 | 4 min | cd96305 | da13b136 | 0.1 | pass |
+| lane distributor | 2,421 | 250 | +0.402 | +0.256 | +0.799 | +0.073 | 20 min | cd96305 | da13b136 | 0.2 | pass |
+
+Their global routes were read before detailed routing and had no overflow
+(trigger manager 10.9 %, stream assembler 9.4 %, event builder 12.3 %,
+registers 11.2 % of the routing resources).
 
 Earlier layouts that no longer sign anything off: the registers before the
 status capture (-0.04 ns slow setup on `i_hit_limit_trunc` to `o_clk_req`
@@ -350,54 +366,65 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass on the release candidate, so release 1.0
-  is not declared (see "Release 1.0" above). Two units miss:
-  - The event builder at eight column groups (RTL 775780d, SDC fcd143b5,
-    30,973 cells, 1,740 um core, no router DRC violation, 1 h 53 on four
-    threads) misses slow-corner setup by 0.163 ns on three inputs of its
-    select's beat register (-0.16, -0.08 and -0.02 ns), with hold +0.454
-    and +0.190 ns and fast setup +1.309 ns. The view-to-pop loop that
-    missed by 0.191 ns before now keeps +0.24 ns. The failing path runs from
-    a view ITAGL through the head walk and the late choice of the next
-    walk's start, then through the 2-bit add of that start to the slot
-    position, the slot compare and the payload AND-OR, and ends on a
-    0.67 ns hold delay cell that the hold repair put on the register input
-    for the payload's short path from the view (0.5 ns minimum). The fix is
-    in the RTL and was not attempted: compare the slot position for each of
-    the three starts beside the next walk, as the takes already are, so the
-    late choice feeds the AND-OR directly. This is the first layout of the
-    new select.
-  - The EoC buffer (RTL 765137a, unchanged, SDC fcd143b5, 20,054 cells,
-    1 h 31 on two threads) misses slow setup by 0.118 ns on its pop input
-    (`i_pop` to the ring's count) and hold by 0.034 ns (slow) and 0.136 ns
-    (fast) on SRAM data pins. Its antennas are repaired after detailed
-    routing (`syn/pnr_config.mk`), so the diodes and the reroute come after
-    the last hold repair. Its runs gave -0.27 ns and -0.33 ns with hold met
-    and one did not finish, so it is past two attempts. The builder's side of
-    the loop now keeps +1.26 ns in `make unit-timing` and +0.24 ns in its
-    layout, so moving some of its 6.0 ns to the pop input's 2.1 ns is the
-    next step. That is a budget change and was not made here.
-- The self-triggered mode's layouts are not all done. The self-trigger
-  unit, the timestamp counter, the power controller, the status capture and
-  the lane distributor pass on its RTL. The registers miss slow-corner setup
-  by 0.086 ns on `i_status_any` to `o_clk_req` in their first attempt
-  (before the mode's registers were added, their layout passed with
-  +0.18 ns).
-  The trigger manager and the stream assembler were still running when
-  these figures were written, and the event builder has not been laid out
-  on the mode's RTL. Their global routes have no overflow (9.4 to 13.9 % of
-  the routing resources), and after the global-route repair the trigger
-  manager showed -0.51 ns (a voted copy of the allocation pointer to
-  `o_alloc_ptr`), a figure that the detailed route may still change. `make synth`, `make
-  netlist-sim` and `make power` were last run on the release candidate,
-  before the mode, so the figures of those three targets above are the
-  candidate's.
+- Layout. `make pnr` does not pass, so release 1.0 is not declared (see
+  "Release 1.0" above). Two units miss:
+  - The event builder at eight column groups (RTL 0a17bf3, 31,427 cells,
+    1,790 um core, no router DRC violation, 1 h 54 on three threads)
+    misses slow-corner setup by 0.454 ns against the current SDC
+    `da13b136`, with hold +0.454 and +0.188 ns and fast setup +1.322 ns.
+    Its path from `i_alloc_ptr` to `o_pop` passes a 0.66 ns hold delay cell,
+    which the hold repair put there because the pop holds 0.6 ns while the
+    pointer may change 0.2 ns after the edge. With the pointer's 9.5 ns of
+    the layout's SDC it kept +0.35 ns, and the pointer now has 8.7 ns so that
+    the trigger manager passes. Against the layout's own SDC the worst path
+    (-0.318 ns) runs from a view ITAGL through the head walk, the late choice
+    of the next walk's start and the region AND-OR to the select's beat
+    register, and ends on two hold delay cells (1.25 ns) for the payload's
+    short path from the view. Without them it would keep about +0.93 ns.
+    The add after the late choice that failed on the release candidate
+    (-0.163 ns, RTL 775780d, SDC fcd143b5) is gone, and the view-to-pop loop
+    keeps +0.15 ns. This is the second layout of the new select, so the miss
+    is listed. The next step is a minimum-delay pair (0.6 ns hold, 0.5 ns
+    input minimum) on the trigger manager's pointers and a larger minimum on
+    the view's payload fields, so that the repair puts no delay on these
+    register and pop paths, then a third layout.
+  - The EoC buffer (RTL 765137a, unchanged, 20,054 cells, 1 h 31 on two
+    threads) misses slow setup by 0.118 ns on its pop input (`i_pop` to the
+    ring's count) and hold by 0.034 ns (slow) and 0.136 ns (fast) on SRAM
+    data pins, against `fcd143b5` and again against `da13b136`. Its
+    antennas are repaired after detailed routing (`syn/pnr_config.mk`), so
+    the diodes and the reroute come after the last hold repair. Its runs
+    gave -0.27 ns and -0.33 ns with hold met and one did not finish, so it
+    is past two attempts. The builder's side of the loop keeps +1.215 ns in
+    `make unit-timing` but only +0.15 ns in its layout, so moving budget
+    from the builder's 6.0 ns to the pop input's 2.1 ns needs the builder's
+    layout to gain first.
+- The trigger manager's layout passes with +0.106 ns only after two budget
+  moves toward it. Its table with the timestamps gives a 1,530 um core and
+  about 1.05 ns of clock latency at the slow corner, which counts against
+  its voted outputs. The table read's through path has 12.5 - 3.0 - 5.6 =
+  3.9 ns and the pointers 2.8 ns. A denser core or a registered read would
+  give it room. Neither was tried.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
   `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
-  In `make unit-timing` it shows +1.03 ns on the ABC netlist and +1.06 ns
-  after buffering (+1.12 and +1.26 ns on the release candidate, before the
-  timestamp field), since the next event's walk picks for every start
-  beside the head walk. The candidate's layout keeps +0.24 ns on it.
+  In `make unit-timing` it shows +0.658 ns on the ABC netlist and +1.215 ns
+  after buffering (+1.12 and +1.26 ns on the release candidate). The
+  per-start slot decode lowered the ABC figure, since the late start
+  choice now drives 384 more gates, and the repair buffers it. Its layout
+  keeps +0.15 ns on the loop.
+- The scoreboard's check that a refusal comes only with 64 in flight counts
+  an event as in flight until its stream's last block is decoded, which is
+  later than its retirement at the builder. A design that refused at 60 to
+  63 in flight behind held serializers could pass it, and acceptances above
+  64 are not checked there. Only `top_refuse_retire`, `top_st_refuse_retire`
+  and the `IN_FLIGHT` reads of `top_st_cmd_refused` pin the exact limit.
+- `top_st_enable_clear_pulse` checks the self-trigger branch's clock off
+  only from W + 4 after the `ENABLE` clear, so up to three extra clocked
+  cycles would pass it.
+- The refusals taken from the output by tag and timestamp run only when every
+  event of a test carries its timestamp, so they do not run in
+  `top_st_format_ts_backlog` or `top_st_reset_mid_run`. Each test prints
+  whether they ran.
 - The EoC buffer's pop input has 2.1 ns and its registered view 2.4 ns. The
   view keeps room for the clock latency of the buffer's layout (0.75 to
   0.91 ns at the slow corner in its last run), its output wire and hold
@@ -409,9 +436,9 @@ or a weakness found, with its reason. No test is in
   order must be carried into the SDC by hand, and no check ties the two.
 - Whole-block timing is before placement, with zero wire length and an
   ideal clock (no clock tree, no gating-cell delay), so placement will use
-  part of the +3.77 ns. The figure `make synth` prints before buffering is
+  part of the +3.83 ns. The figure `make synth` prints before buffering is
   not a timing result. The cell count depends on how ABC is split (535,256
-  cells flat for an earlier RTL, 249,541 one unit at a time).
+  cells flat for an earlier RTL, 290,797 one unit at a time now).
 - Unit timing is before placement, without wire load or clock latency. It
   times the reset input only after sizing, when the reset is buffered. In
   layout a unit's own clock latency counts against its outputs.
@@ -429,7 +456,7 @@ or a weakness found, with its reason. No test is in
   sign-off) is no longer measured.
 - The minimum delays compose on every connection between units (driver
   hold at least the receiver's input minimum plus 0.1 ns of skew), and
-  `make unit-timing` checks all 123 connections. The block's own inputs
+  `make unit-timing` checks all 138 connections. The block's own inputs
   assume 0.2 ns, so the matrix, the command source and the serializers must
   hold their data 0.3 ns after the edge at our clock port. Nothing checks
   that side, because there is no top-level layout.
@@ -615,7 +642,7 @@ or a weakness found, with its reason. No test is in
   The utilization, encoder-rate and clock-enabled targets are measured with
   `ENABLE` clear.
 - During a link test with triggers running, the stages behind the stopped
-  deal hold data and keep their clocks on, so 49.1 % of flops are
+  deal hold data and keep their clocks on, so 43.6 % of flops are
   clock-enabled in a four-lane PRBS31 test at 1e-6, and the trigger table
   fills and refuses triggers. A test is meant for a chip without data taking.
 - The lane monitor predicts each test lane's flips and test lanes from the
