@@ -148,8 +148,8 @@ module sby_event_select
 
   // HEAD EVENT WALK
   logic [WAYS-1:0][NUM_GROUPS-1:0][EOC_VIEW-1:0] take;
-  logic [WAYS-1:0][NUM_GROUPS-1:0][EOC_VIEW-1:0] take_region;
-  logic [WAYS-1:0][NUM_GROUPS-1:0][EOC_VIEW-1:0][1:0] position;
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] take_region;  // head walk
+  logic [NUM_GROUPS-1:0][EOC_VIEW-1:0][1:0] position;  // head walk
   logic [WAYS-1:0][SLOT_CNT_W-1:0] regions;
   logic [FILL_W-1:0] head_total;
   logic [FILL_W-1:0] next_total;
@@ -186,7 +186,7 @@ module sby_event_select
       .i_passed      (passed[0]),
       .i_eoc_empty   (i_eoc_empty),
       .o_take        (take[0]),
-      .o_position    (position[0]),
+      .o_position    (position),
       .o_regions     (regions[0]),
       .o_total       (head_total),
       .o_flags       (flags[0]),
@@ -251,7 +251,6 @@ module sby_event_select
 
   logic [FILL_W-1:0] next_base;
   logic [NEXT_BASES-1:0] base_sel;
-  logic [1:0] base_count;
   logic [NEXT_BASES-1:0][NUM_GROUPS-1:0][EOC_VIEW-1:0] next_take;
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0][1:0] next_position;
   logic [NEXT_BASES-1:0][SLOT_CNT_W-1:0] next_regions;
@@ -275,7 +274,6 @@ module sby_event_select
     for (int b = 0; b < NEXT_BASES; b++) begin
       base_sel[b] = next_early && complete[0] && ((b == 0) || head_total[b]) && !head_total[b+1];
     end
-    base_count = next_base[2] ? 2'd3 : (next_base[1] ? 2'd2 : 2'd1);
   end
 
   sby_event_walk #(
@@ -315,12 +313,6 @@ module sby_event_select
       stop[1] = stop[1] | ({GROUP_W{base_sel[b]}} & next_stop[b]);
       complete[1] = complete[1] | (base_sel[b] && next_complete[b]);
     end
-
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      for (int j = 0; j < EOC_VIEW; j++) begin
-        position[1][g][j] = next_position[g][j] + base_count;
-      end
-    end
   end
 
   assign done[1]  = walk_f && (cleared[1] || complete[1]);
@@ -328,11 +320,9 @@ module sby_event_select
 
   // A taken entry is a region unless it is the flag-only end of a segment
   always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        for (int j = 0; j < EOC_VIEW; j++) begin
-          take_region[w][g][j] = take[w][g][j] && !i_ent[g][j].flag_only;
-        end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int j = 0; j < EOC_VIEW; j++) begin
+        take_region[g][j] = take[0][g][j] && !i_ent[g][j].flag_only;
       end
     end
   end
@@ -376,7 +366,7 @@ module sby_event_select
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int j = 0; j < EOC_VIEW; j++) begin
         for (int k = 0; k < BEAT_SLOTS; k++) begin
-          slot_select[g][j][k] = (take_region[0][g][j] && (position[0][g][j] == 2'(k))) ||
+          slot_select[g][j][k] = (take_region[g][j] && (position[g][j] == 2'(k))) ||
               (next_slot_select[g][j][k] && !i_ent[g][j].flag_only);
         end
       end
@@ -648,11 +638,9 @@ module sby_event_select
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           (i_ent_valid[g][j] && i_ent[g][j].flag_only) |-> i_ent[g][j].seg_end);
       if (j > 0) begin : g_later
-        for (genvar w = 0; w < WAYS; w++) begin : g_way
-          a_route_kept :
-          assert property (@(posedge i_clk) disable iff (!i_rst_n)
-              take_region[w][g][j] |-> (position[w][g][j] >= 2'(j)));
-        end
+        a_route_kept :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            slot_select[g][j][j-1:0] == '0);
       end
     end
   end

@@ -174,7 +174,7 @@ testbenches.
 | Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 7.15 mW at 1e-6 and 1 MHz triggers (6.18 sequential, 0.52 combinational, 0.45 clock, 0.01 SRAM), 50.6 mW at 1e-3 (38.5, 8.87, 2.85, 0.40), 100 % of 1,034,990 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: on the current RTL and SDC the eight-group event builder misses slow-corner setup by 0.454 ns (from `i_alloc_ptr` to its pop, behind a hold delay cell) and by 0.318 ns on its beat register, and the EoC buffer misses by 0.118 ns on its pop input and by 0.034 and 0.136 ns of hold on SRAM data pins; every other unit passes (tables below, known issues) | every unit passes | `make pnr` |
 
-The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `0a17bf3`, and the RTL commits after it only reformat `sby_top`, reword comments and drop an unused package constant. `make netlist-sim` and `make power` read its netlist.
+The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `0a17bf3`, and the RTL commits after it only reformat `sby_top`, reword comments, drop an unused package constant and remove the select's slot position of the next event, which nothing but an assertion read after `0a17bf3` (`select_equiv.sh` finds the select unchanged at two and eight groups). `make netlist-sim` and `make power` read its netlist.
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
@@ -247,7 +247,7 @@ changed since the candidate, signed off against the current SDC
 `da13b136` with `syn/pnr.sh --signoff` after their layouts (the layouts ran
 against `29d70f06`, `54520155` or `7794834c`, which differ only in those
 budgets). The mode's units were laid out from a commit whose `rtl/` tree is
-that of `cd96305`, and the RTL commits after `0a17bf3` change no logic.
+that of `cd96305`, and the RTL commits after `0a17bf3` change no synthesized logic.
 Every other unit keeps its row above, since its RTL and budgets have not
 changed:
 
