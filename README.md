@@ -158,11 +158,11 @@ testbenches.
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.93 to 3.94 over seeds 1 to 3 (3.04 to 3.08 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 99.8 % (477 of 478 lines, 537 of 538 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's points) | 99.8 % (474 of 475 lines, 533 of 534 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
 | Test plan cover points | 493 of 493 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 57 of 61 killed, 3 proved equivalent and 1 waived, none survived (28 rows of the first draw, 10 over the link test lines, 10 over the histogram, the registers' new lines, the status capture and the top's fork, 12 over the self-triggered mode and 1 over the select's per-start slot decode). M25 left the table when the select line it planted was replaced. M06 is proved equivalent by Yosys `equiv_induct`, M31 and M54 by eqy, and M53 is waived | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
 | Formal checks | 42 of 42 tasks pass (13 unbounded proofs, 14 bounded at depth 4 to 40, 15 covers), the self-trigger unit's three tasks and the timestamp counter's two among them | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 20.6 minutes on the 8 cores beside layout sign-offs, `make unit-timing`, `make netlist-sim` and `make power` (lint 8 s, elab 7 s, test 828 s, mutants 252 s, formal 124 s, coverage 15 s), 295 passed, 0 failed. Not timed on a free machine or on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 20.0 minutes on the 8 cores with no other heavy job (lint 9 s, elab 5 s, test 753 s, mutants 269 s, formal 144 s, coverage 18 s), 295 passed, 0 failed. Not timed on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 290,797 cells, 35,104 flops, 7.09 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 134,476 cells (24,848 and 109,628), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (27,841 buffers), before placement | +3.83 ns (column status ITAGL to abort), no failing endpoint, reset +5.37 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
