@@ -72,6 +72,9 @@ module sby_event_select
   logic clear_pending_nxt;
   itagl_t boundary_r;
   itagl_t boundary_nxt;
+  // The allocation pointer is registered before any use on the path to the
+  // pop, so the pop depends only on the view and the builder's own flops.
+  itagl_t alloc_r;
 
   // OUTPUT REGISTER
   logic valid_r;
@@ -101,9 +104,9 @@ module sby_event_select
 
   // The allocation and committed pointers never trail the head and lead it
   // by at most 64, so "head + w is older" reduces to equality tests.
-  assign in_flight[0] = i_alloc_ptr != way_itag[0];
-  assign in_flight[1] = in_flight[0] && (i_alloc_ptr != way_itag[1]);
-  assign third_in_flight = in_flight[1] && (i_alloc_ptr != third_itag);
+  assign in_flight[0] = alloc_r != way_itag[0];
+  assign in_flight[1] = in_flight[0] && (alloc_r != way_itag[1]);
+  assign third_in_flight = in_flight[1] && (alloc_r != third_itag);
 
   assign cleared[0] = clear_pending_r && (head_r != boundary_r);
   assign cleared[1] = cleared[0] && (way_itag[1] != boundary_r);
@@ -523,6 +526,7 @@ module sby_event_select
       snap_limit_r <= '0;
       clear_pending_r <= 1'b0;
       boundary_r <= '0;
+      alloc_r <= '0;
       valid_r <= 1'b0;
     end else begin
       head_r <= head_nxt;
@@ -537,6 +541,7 @@ module sby_event_select
       snap_limit_r <= snap_limit_nxt;
       clear_pending_r <= clear_pending_nxt;
       boundary_r <= boundary_nxt;
+      alloc_r <= i_alloc_ptr;
       valid_r <= valid_nxt;
     end
   end
@@ -561,8 +566,9 @@ module sby_event_select
 
   // CLOCK REQUEST
   // The walk can only move when the group it waits on shows an entry or
-  // its committed pointer has passed the head event.
-  assign o_clk_req = i_clear || valid_r ||
+  // its committed pointer has passed the head event. A new allocation wakes
+  // the branch for one cycle to load the pointer register.
+  assign o_clk_req = i_clear || valid_r || (i_alloc_ptr != alloc_r) ||
       (in_flight[0] && (cleared[0] || i_ent_valid[group_r][0] || passed[0][group_r]));
 
   // ASSERTIONS
@@ -671,6 +677,10 @@ module sby_event_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_alloc_ptr - head_r) <= itagl_t'(MAX_IN_FLIGHT));
 
+  a_alloc_reg_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (alloc_r - head_r) <= (i_alloc_ptr - head_r));
+
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_window
     a_commit_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -696,10 +706,10 @@ module sby_event_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_clk_req |-> ({head_nxt, group_nxt, started_nxt, last_nxt, trunc_nxt, stream_open_nxt,
                        count_nxt, snap_fmt_nxt, snap_eps_nxt, snap_limit_nxt, clear_pending_nxt,
-                       boundary_nxt, valid_nxt, emit} ==
+                       boundary_nxt, i_alloc_ptr, valid_nxt, emit} ==
                       {head_r, group_r, started_r, last_r, trunc_r, stream_open_r, count_r,
                        snap_fmt_r, snap_eps_r, snap_limit_r, clear_pending_r, boundary_r,
-                       valid_r, 1'b0}));
+                       alloc_r, valid_r, 1'b0}));
 `endif
 
 endmodule
