@@ -37,10 +37,14 @@ set_output_delay -clock i_clk -min [expr {-$output_min_hold}] [all_outputs]
 # end), the valids and the empty flag leave flops, whose next state the late
 # pop picks as it picks the ring's head and count. They get 2.4 ns, and the
 # builder's view inputs get the 9.1 ns this frees. The builder's o_pop gets
-# 9.4 ns, so the compare of the view ITAGLs with the head, the select and the
-# pop count have 9.1 + 9.4 - 12.5 = 6.0 ns from the view, and the EoC buffer
-# has 2.1 ns behind its pop input for the five-way selects of the ring's head,
-# count and view flops and of the empty flag. The ordering fields of the
+# 9.3 ns, so the compare of the view ITAGLs with the head, the select and the
+# pop count have 9.1 + 9.3 - 12.5 = 5.9 ns from the view, and the EoC buffer
+# has 2.2 ns behind its pop input for the five-way selects of the ring's head,
+# count and view flops and of the empty flag. The builder registers the
+# allocation pointer before any use, so nothing but the view and its own
+# flops reaches the pop. That removed a 0.66 ns hold delay cell from its
+# pop path, and 0.1 ns of the loop moved to the EoC buffer's pop input, which
+# missed by 0.118 ns at 2.1 ns. The ordering fields of the
 # entries (i_ent) get the budget of their valid bits, because their ITAGLs and
 # segment flags reach the pop. The empty flags keep the same budget.
 #
@@ -63,8 +67,8 @@ set_output_delay -clock i_clk -min [expr {-$output_min_hold}] [all_outputs]
 # 1,500 um in its own layout, and its clock reaches the pointer flops about
 # 1.5 ns after the port. Its voted pointers then missed their 2.0 ns by 0.49 ns
 # after the global-route repair. They get 2.8 ns, and their receivers 8.7 ns,
-# where the builder's pop keeps +0.96 ns from i_alloc_ptr in unit timing and
-# the column sequencers and EoC buffers more than 3.9 ns. In the same layout
+# where the column sequencers and EoC buffers keep more than 3.9 ns in unit
+# timing and the event builder registers the allocation pointer. In the same layout
 # the table's read path from i_tag_rd_itag to o_tag_rd_ts crosses the core
 # twice and missed its 6.5 ns by 0.25 ns. The builder registers the read
 # data after less than 1 ns of its 5.0 ns in unit timing, but its own layout
@@ -89,7 +93,7 @@ set port_budgets {
     i_tag_rd_tag 4.6
     i_tag_rd_ts 4.6
     i_ready 9.0
-    o_pop 9.4
+    o_pop 9.3
     o_retire_cnt 5.5
     o_hit_limit_trunc 7.0
     o_valid 4.0
@@ -144,7 +148,7 @@ set port_budgets {
   }
   sby_eoc_buffer {
     i_alloc_ptr 8.7
-    i_pop 2.1
+    i_pop 2.2
     o_ent_valid 2.4
     o_ent 2.4
     o_empty 2.4
@@ -247,9 +251,10 @@ dict for {name budget} $unit_budgets {
 # mux of the head flops to the builder's beat registers, so they get a pair of
 # their own, and the view mux of the payload does not have to fit the
 # ordering fields' 2.4 ns. In the EoC buffer's last layout the payload needed
-# 5.03 ns of its 5.0 ns after the hold delay of the view's 0.6 ns hold, which
-# stays, while the builder used 2.1 ns of its 6.5 ns in make unit-timing, so
-# 0.5 ns moved to the EoC side. The offsets follow sby_entry_t, 100 bits with
+# 5.03 ns of its 5.0 ns after the hold delay of the view's 0.6 ns hold, while
+# the builder used 2.1 ns of its 6.5 ns in make unit-timing. The payload's
+# longer hold below adds delay on the EoC side, so it gets 6.5 ns and the
+# builder 5.0 ns. The offsets follow sby_entry_t, 100 bits with
 # seg_end at bit 0, the payload at bits 1 to 91, flag_only at 92 and the ITAGL
 # at 93 to 99.
 set entry_width 100
@@ -257,10 +262,10 @@ set entry_payload_first 1
 set entry_payload_last 91
 set entry_payload_budgets {
   sby_eoc_buffer {
-    o_ent 5.5
+    o_ent 6.5
   }
   sby_event_builder {
-    i_ent 6.0
+    i_ent 5.0
   }
 }
 set unit_payload [expr {[dict exists $entry_payload_budgets $design] ? [dict get $entry_payload_budgets $design] : {}}]
@@ -320,6 +325,43 @@ dict for {name value} $unit_min_delays {
     set_input_delay -clock i_clk -min $value $ports
   } else {
     set_output_delay -clock i_clk -min [expr {-$value}] $ports
+  }
+}
+
+# PAYLOAD MINIMUM DELAY PAIR
+# The payload fields leave the EoC buffer through the 12:1 mux of the head
+# flops, so they hold far longer than the ordering fields. With the common
+# 0.5 ns minimum the builder's hold repair put 1.25 ns of delay cells in front
+# of the select's beat register, on the same pins as the long path from the
+# view ITAGLs through the walks, and that path missed setup by 0.318 ns. The
+# payload gets a 1.4 ns hold in the EoC buffer and a 1.3 ns minimum in the
+# builder, so any hold delay is placed behind the EoC buffer's mux, whose
+# payload outputs have 6.5 ns, and none on the builder's beat register.
+set entry_payload_min_delays {
+  sby_eoc_buffer {
+    o_ent 1.4
+  }
+  sby_event_builder {
+    i_ent 1.3
+  }
+}
+set unit_payload_min [expr {[dict exists $entry_payload_min_delays $design] ? [dict get $entry_payload_min_delays $design] : {}}]
+dict for {name value} $unit_payload_min {
+  set payload {}
+  foreach port [bus_ports $name] {
+    regexp {\[([0-9]+)\]$} [get_full_name $port] -> index
+    set offset [expr {$index % $entry_width}]
+    if {$offset >= $entry_payload_first && $offset <= $entry_payload_last} {
+      lappend payload $port
+    }
+  }
+  if {[llength $payload] == 0} {
+    error "constraint.sdc: $design.$name has no payload bits"
+  }
+  if {[get_property [lindex $payload 0] direction] eq "input"} {
+    set_input_delay -clock i_clk -min $value $payload
+  } else {
+    set_output_delay -clock i_clk -min [expr {-$value}] $payload
   }
 }
 

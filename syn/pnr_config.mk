@@ -55,13 +55,18 @@ ifeq ($(SBY_UNIT),status_capture)
 export HOLD_SLACK_MARGIN = 0.1
 endif
 
-# ANTENNA REPAIR
-# In the EoC buffer's layout of the SRAM hold uncertainty, the global
-# router's antenna repair stopped with GRT-0183 (heap underflow in 3D maze
-# routing) after inserting diodes. Its antennas are repaired after detailed
-# routing instead, where the flow inserts diodes and routes again.
+# ANTENNA AND HOLD REPAIR
+# The EoC buffer's layouts lost hold on SRAM data pins (-0.034 ns slow,
+# -0.136 ns fast) because its antennas were repaired after detailed routing,
+# where the diodes and the reroute come after the last hold repair. That
+# pass was forced by GRT-0183 (heap underflow in 3D maze routing), which had
+# stopped the global router's antenna repair in one earlier layout. The EoC
+# buffer now repairs its antennas in global routing again, and the stock
+# hold repair runs once more after them (syn/pnr_grt_hold.tcl), so the last
+# hold repair follows the last antenna repair. A margin that covers the
+# reroute would only hide the order.
 ifeq ($(SBY_UNIT),eoc_buffer)
-export SKIP_ANTENNA_REPAIR = 1
+export POST_GLOBAL_ROUTE_TCL = $(SBY_ROOT)/syn/pnr_grt_hold.tcl
 endif
 
 # POWER GRID
