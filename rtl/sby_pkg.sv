@@ -125,6 +125,15 @@ package sby_pkg;
   localparam int unsigned SELF_TRIG_GROUPS_LSB = 8;  // bits 15:8, one per column group
   localparam int unsigned FORMAT_TIMESTAMP_BIT = 5;
 
+  // AGGREGATION INPUT
+  localparam int unsigned NUM_AGG = 3;  // neighbor inputs
+  localparam int unsigned AGG_W = 2;  // input number
+  localparam int unsigned AGG_FIFO_DEPTH = 8;
+  localparam logic [7:0] CTRL_CUT = 8'h05;  // bits 1:0 the input number
+  localparam logic [7:0] CTRL_AGG_BASE = 8'h80;  // forwarded type 8'h80 + 16 x (n + 1) + type
+  localparam int unsigned CTRL_TYPE_LSB = 56;  // bits 63:56 of a control block
+  localparam int unsigned NS_BIT = 63;
+
   // REGISTER MAP
   localparam logic [7:0] REG_FORMAT = 8'h00;
   localparam logic [7:0] REG_LANES = 8'h01;
@@ -158,6 +167,10 @@ package sby_pkg;
   localparam logic [7:0] REG_SELF_TRIG_DELAY = 8'h21;
   localparam logic [7:0] REG_SELF_TRIG_DEAD = 8'h22;
   localparam logic [7:0] REG_TIMESTAMP = 8'h23;
+  localparam logic [7:0] REG_AGG_CTRL = 8'h24;
+  localparam logic [7:0] REG_AGG_FORWARDED = 8'h28;  // 8'h28 + n
+  localparam logic [7:0] REG_AGG_DROPPED = 8'h2C;  // 8'h2C + n
+  localparam logic [7:0] REG_AGG_ERRORS = 8'h30;  // 8'h30 + n
   localparam logic [15:0] CHIP_ID_CODE = 16'h5B01;
 
   localparam logic [15:0] RST_FORMAT = 16'h0002;  // plain, ToT on, no chip ID
@@ -177,6 +190,7 @@ package sby_pkg;
   localparam logic [15:0] RST_SELF_TRIG_DELAY = 16'd128;
   localparam logic [15:0] RST_SELF_TRIG_DEAD = 16'd16;
   localparam logic [15:0] RST_TIMESTAMP = 16'h0000;
+  localparam logic [15:0] RST_AGG_CTRL = 16'h0000;
   localparam int unsigned MIN_COL_TIMEOUT = 4;
 
   // CLOCK BRANCHES
@@ -192,7 +206,9 @@ package sby_pkg;
   localparam int unsigned BR_REGS = 26;
   localparam int unsigned BR_HIST = 27;
   localparam int unsigned BR_SELF_TRIG = 28;
-  localparam int unsigned NUM_BRANCHES = 29;
+  localparam int unsigned BR_AGG_PORT = 29;  // 3 branches, one per input
+  localparam int unsigned BR_AGG_FIFO = 32;  // 3 branches, one per input
+  localparam int unsigned NUM_BRANCHES = 35;
 
   // TYPES
   typedef logic [ITAGL_W-1:0] itagl_t;
