@@ -2454,6 +2454,9 @@ module sby_tb_tests (
   `include "sby_tb_tests_st.svh"
   `include "sby_tb_tests_st_more.svh"
   `include "sby_tb_tests_st_audit.svh"
+  `include "sby_tb_agg.svh"
+  `include "sby_tb_tests_agg.svh"
+  `include "sby_tb_tests_agg_review.svh"
 
   // MAIN
   initial begin
@@ -2523,6 +2526,8 @@ module sby_tb_tests (
         if (!found) run_st_test(test_name, found);
         if (!found) run_st_more_test(test_name, found);
         if (!found) run_st_audit_test(test_name, found);
+        if (!found) run_agg_test(test_name, found);
+        if (!found) run_agg_review_test(test_name, found);
         if (!found) tb_fail("unknown test");
       end
     endcase

@@ -1,0 +1,1 @@
+  // NEIGHBOR CHIPS
