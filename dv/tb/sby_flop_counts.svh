@@ -18,7 +18,7 @@ localparam int unsigned SBY_BRANCH_FLOPS[29] = '{
     2062,  // EOC 5
     2062,  // EOC 6
     2062,  // EOC 7
-    3086,  // BUILDER
+    3093,  // BUILDER
     3780,  // ENCODE
     4431,  // ASSEMBLER
     235,  // SPLITTER
@@ -36,4 +36,4 @@ localparam int unsigned SBY_BRANCH_FLOPS[29] = '{
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 162;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 38695;
+localparam int unsigned SBY_TOTAL_FLOPS = 38702;
