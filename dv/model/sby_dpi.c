@@ -200,3 +200,176 @@ int sby_st_event_ts(long long cycle, int delay) {
 int sby_st_stored(int addr, int data) { return sby_model_st_stored(addr, data); }
 
 int sby_st_errors(void) { return sby_model_st_errors(); }
+
+/* NEIGHBOR CHIPS */
+void sby_nb_init(int n, int seed, int chip_id, int format) {
+  sby_model_nb_init(n, (uint64_t)(uint32_t)seed, chip_id, format);
+}
+
+void sby_nb_workload(int n, double occupancy, int events_per_stream,
+                     int hit_limit, double trigger_rate) {
+  sby_model_nb_workload(n, occupancy, events_per_stream, hit_limit,
+                        trigger_rate);
+}
+
+void sby_nb_cluster_sizes_clear(int n) { sby_model_nb_cluster_sizes_clear(n); }
+
+void sby_nb_cluster_size_add(int n, int size) {
+  sby_model_nb_cluster_size_add(n, size);
+}
+
+void sby_nb_traffic(int n, double gap_rate, double readback_rate,
+                    double format_rate, double test_rate) {
+  sby_model_nb_traffic(n, gap_rate, readback_rate, format_rate, test_rate);
+}
+
+void sby_nb_trigger(int n) { sby_model_nb_trigger(n); }
+
+void sby_nb_set_format(int n, int format) { sby_model_nb_set_format(n, format); }
+
+void sby_nb_readback(int n, int addr, int data) {
+  sby_model_nb_readback(n, addr, data);
+}
+
+void sby_nb_link_test(int n, int code, int word, int length) {
+  sby_model_nb_link_test(n, code, word, length);
+}
+
+void sby_nb_cycle(int n, long long cycle, int *valid, svBitVecVal *data,
+                  int *ctrl) {
+  uint64_t value = 0;
+  *valid = sby_model_nb_cycle(n, cycle, &value, ctrl);
+  vec64_put(data, value);
+}
+
+int sby_nb_next_block(int n, svBitVecVal *data) {
+  uint64_t value = 0;
+  int ctrl = sby_model_nb_next_block(n, &value);
+  vec64_put(data, value);
+  return ctrl;
+}
+
+int sby_nb_num_sent(int n) { return sby_model_nb_num_sent(n); }
+
+int sby_nb_get_sent(int n, int index, svBitVecVal *data, long long *cycle) {
+  uint64_t value = 0;
+  int ctrl = sby_model_nb_get_sent(n, index, &value, cycle);
+  vec64_put(data, value);
+  return ctrl;
+}
+
+int sby_nb_sent_index(int n, long long cycle) {
+  return sby_model_nb_sent_index(n, cycle);
+}
+
+int sby_nb_num_idle(int n) { return sby_model_nb_num_idle(n); }
+
+int sby_nb_format(int n) { return sby_model_nb_format(n); }
+
+int sby_nb_refused(int n) { return sby_model_nb_refused(n); }
+
+int sby_nb_num_streams(int n) { return sby_model_nb_num_streams(n); }
+
+int sby_nb_num_events(int n) { return sby_model_nb_num_events(n); }
+
+void sby_nb_get_event(int n, int ev, int *tag, int *ts, int *truncated,
+                      int *num_regions, int *stream) {
+  sby_model_nb_get_event(n, ev, tag, ts, truncated, num_regions, stream);
+}
+
+void sby_nb_get_region(int n, int ev, int r, int *ccol, int *qrow, int *hitmap,
+                       svBitVecVal *tot) {
+  uint64_t value = 0;
+  sby_model_nb_get_region(n, ev, r, ccol, qrow, hitmap, &value);
+  vec64_put(tot, value);
+}
+
+/* FORWARDING */
+int sby_agg_filter(int input, int ctrl, const svBitVecVal *block,
+                   svBitVecVal *out) {
+  uint64_t value = 0;
+  int kind = sby_model_agg_filter(input, ctrl, vec64_get(block), &value);
+  vec64_put(out, value);
+  return kind;
+}
+
+void sby_agg_period_add(long long set_cycle, long long clear_cycle) {
+  sby_model_agg_period_add(set_cycle, clear_cycle);
+}
+
+int sby_agg_check(int n, int input, long long set_cycle, long long clear_cycle,
+                  int *forwarded, int *missing, int *uncertain, int *errors,
+                  int *cuts) {
+  sby_agg_result_t result;
+  int mismatches =
+      sby_model_agg_check(n, input, set_cycle, clear_cycle, &result);
+  *forwarded = result.forwarded;
+  *missing = result.missing;
+  *uncertain = result.uncertain;
+  *errors = result.errors;
+  *cuts = result.cuts;
+  return mismatches;
+}
+
+int sby_agg_compare_events(int n, int input, int *streams, int *events) {
+  return sby_model_agg_compare_events(n, input, streams, events);
+}
+
+int sby_agg_stream_fate(int n, int s) { return sby_model_agg_stream_fate(n, s); }
+
+const char *sby_agg_message(void) { return sby_model_agg_message(); }
+
+/* RECEIVER */
+void sby_rx_reset(void) { sby_model_rx_reset(); }
+
+void sby_rx_format(int chip, int format) { sby_model_rx_format(chip, format); }
+
+int sby_rx_block(int ctrl, const svBitVecVal *block) {
+  return sby_model_rx_block(ctrl, vec64_get(block));
+}
+
+void sby_rx_flush(void) { sby_model_rx_flush(); }
+
+int sby_rx_num_events(int chip) { return sby_model_rx_num_events(chip); }
+
+void sby_rx_get_event(int chip, int ev, int *tag, int *truncated,
+                      int *num_regions, int *stream, int *first_in_stream) {
+  sby_model_rx_get_event(chip, ev, tag, truncated, num_regions, stream,
+                         first_in_stream);
+}
+
+int sby_rx_get_event_ts(int chip, int ev) {
+  return sby_model_rx_get_event_ts(chip, ev);
+}
+
+void sby_rx_get_region(int chip, int ev, int r, int *ccol, int *qrow,
+                       int *hitmap, svBitVecVal *tot) {
+  uint64_t value = 0;
+  sby_model_rx_get_region(chip, ev, r, ccol, qrow, hitmap, &value);
+  vec64_put(tot, value);
+}
+
+int sby_rx_num_streams(int chip) { return sby_model_rx_num_streams(chip); }
+
+int sby_rx_stream_chip_id(int chip, int s) {
+  return sby_model_rx_stream_chip_id(chip, s);
+}
+
+int sby_rx_dec_errors(int chip) { return sby_model_rx_dec_errors(chip); }
+
+int sby_rx_num_seen(int input) { return sby_model_rx_num_seen(input); }
+
+int sby_rx_get_seen(int input, int index, svBitVecVal *block) {
+  uint64_t value = 0;
+  int ctrl = sby_model_rx_get_seen(input, index, &value);
+  vec64_put(block, value);
+  return ctrl;
+}
+
+int sby_rx_num_cuts(int input) { return sby_model_rx_num_cuts(input); }
+
+int sby_rx_unfiled(void) { return sby_model_rx_unfiled(); }
+
+int sby_rx_errors(void) { return sby_model_rx_errors(); }
+
+const char *sby_rx_message(void) { return sby_model_rx_message(); }

@@ -159,6 +159,130 @@ int sby_model_st_event_ts(long long cycle, int delay);
 int sby_model_st_stored(int addr, int data);
 int sby_model_st_errors(void);
 
+/* AGGREGATION INPUT */
+#define SBY_NUM_AGG 3
+#define SBY_NB_MAX 3
+#define SBY_RX_CHIPS (1 + SBY_NUM_AGG) /* ours, then one per input */
+
+/* block classes of the input filter */
+#define SBY_AGG_IDLE 0    /* dropped, never counted */
+#define SBY_AGG_DATA 1    /* forwarded unchanged */
+#define SBY_AGG_CONTROL 2 /* read-back or marker, forwarded with a new type */
+#define SBY_AGG_TEST 3    /* neighbor link test start */
+#define SBY_AGG_ERROR 4   /* other control type, AGG_ERRORS */
+
+/* fate of a sent block or stream in a check */
+#define SBY_AGG_IGNORED 0
+#define SBY_AGG_FORWARDED 1
+#define SBY_AGG_DROPPED 2
+#define SBY_AGG_COUNTED_ERROR 3
+/* streams only */
+#define SBY_AGG_STREAM_OUTSIDE 0
+#define SBY_AGG_STREAM_DELIVERED 1
+#define SBY_AGG_STREAM_CUT 2
+#define SBY_AGG_STREAM_DROPPED 3
+#define SBY_AGG_STREAM_FORMAT_LOST 4 /* decoded in a format it does not have */
+#define SBY_AGG_STREAM_IN_FLIGHT 5   /* the log ends inside it */
+
+/* receiver errors */
+#define SBY_RX_ERR_TYPE (-20)    /* control type of no source */
+#define SBY_RX_ERR_CUT (-21)     /* cut block with stray bits */
+#define SBY_RX_ERR_NO_OPEN (-22) /* cut with no open stream of the chip */
+#define SBY_RX_ERR_UNFILED (-23) /* data block of no known chip */
+
+/* Type byte of a read-back (2) or marker (3) forwarded by input */
+int sby_model_agg_type(int input, int type);
+uint64_t sby_model_agg_cut_block(int input);
+int sby_model_agg_filter(int input, int ctrl, uint64_t block, uint64_t *out);
+
+typedef struct {
+  int forwarded;  /* neighbor blocks seen, cuts excluded */
+  int missing;    /* forwardable blocks not seen */
+  int uncertain;  /* may be counted as dropped or not taken at all */
+  int errors;     /* blocks of other control types */
+  int cuts;       /* cut blocks seen */
+  int mismatches; /* 0 when the seen blocks follow the rules */
+  char message[256];
+} sby_agg_result_t;
+
+/* Walks the sent blocks of one neighbor (with the cycle each was on the
+   port) through the filter and the data states, against the blocks of input
+   seen in the dealt sequence. Period k runs from the first cycle in which
+   the enable bit reads set to the first in which it reads clear (-1 while
+   set). fate (one per sent block) may be NULL. Returns the mismatches. */
+int sby_model_agg_check_blocks(int input, const uint64_t *sent,
+                               const int *sent_ctrl, const long long *cycle,
+                               int num_sent, const uint64_t *seen,
+                               const int *seen_ctrl, int num_seen,
+                               const long long *set_cycle,
+                               const long long *clear_cycle, int num_periods,
+                               int *fate, sby_agg_result_t *result);
+
+/* NEIGHBOR CHIPS */
+/* format is a marker byte, chip-ID enable forced on, lane code one lane */
+void sby_model_nb_init(int n, uint64_t seed, int chip_id, int format);
+void sby_model_nb_workload(int n, double occupancy, int events_per_stream,
+                           int hit_limit, double trigger_rate);
+void sby_model_nb_cluster_sizes_clear(int n);
+void sby_model_nb_cluster_size_add(int n, int size);
+void sby_model_nb_traffic(int n, double gap_rate, double readback_rate,
+                          double format_rate, double test_rate);
+void sby_model_nb_trigger(int n);
+void sby_model_nb_set_format(int n, int format);
+void sby_model_nb_readback(int n, int addr, int data);
+void sby_model_nb_link_test(int n, int code, int word, int length);
+/* One cycle of the neighbor's lane. Returns valid. */
+int sby_model_nb_cycle(int n, long long cycle, uint64_t *data, int *ctrl);
+/* The next block with no gap, four cycles on. Returns ctrl. */
+int sby_model_nb_next_block(int n, uint64_t *data);
+int sby_model_nb_num_sent(int n);
+int sby_model_nb_get_sent(int n, int index, uint64_t *data, long long *cycle);
+int sby_model_nb_sent_index(int n, long long cycle);
+int sby_model_nb_num_idle(int n);
+int sby_model_nb_format(int n);
+int sby_model_nb_refused(int n);
+int sby_model_nb_num_streams(int n);
+int sby_model_nb_stream_format(int n, int s);
+int sby_model_nb_num_events(int n);
+void sby_model_nb_get_event(int n, int ev, int *tag, int *ts, int *truncated,
+                            int *num_regions, int *stream);
+void sby_model_nb_get_region(int n, int ev, int r, int *ccol, int *qrow,
+                             int *hitmap, uint64_t *tot);
+
+/* Checks neighbor n against the blocks the receiver filed under input.
+   set_cycle < 0 takes the periods given by sby_model_agg_period_add. */
+void sby_model_agg_period_add(long long set_cycle, long long clear_cycle);
+int sby_model_agg_check(int n, int input, long long set_cycle,
+                        long long clear_cycle, sby_agg_result_t *result);
+/* After a check of n: decoded streams of input against n's delivered ones */
+int sby_model_agg_compare_events(int n, int input, int *streams, int *events);
+int sby_model_agg_stream_fate(int n, int s);
+const char *sby_model_agg_message(void);
+
+/* RECEIVER */
+void sby_model_rx_reset(void);
+void sby_model_rx_format(int chip, int format);
+/* One block of the dealt sequence, or one of our format markers */
+int sby_model_rx_block(int ctrl, uint64_t block);
+void sby_model_rx_flush(void);
+int sby_model_rx_num_events(int chip);
+void sby_model_rx_get_event(int chip, int ev, int *tag, int *truncated,
+                            int *num_regions, int *stream,
+                            int *first_in_stream);
+int sby_model_rx_get_event_ts(int chip, int ev);
+void sby_model_rx_get_region(int chip, int ev, int r, int *ccol, int *qrow,
+                             int *hitmap, uint64_t *tot);
+int sby_model_rx_num_streams(int chip);
+int sby_model_rx_stream_chip_id(int chip, int s);
+int sby_model_rx_stream_error(int chip, int s);
+int sby_model_rx_dec_errors(int chip);
+int sby_model_rx_num_seen(int input);
+int sby_model_rx_get_seen(int input, int index, uint64_t *block);
+int sby_model_rx_num_cuts(int input);
+int sby_model_rx_unfiled(void);
+int sby_model_rx_errors(void);
+const char *sby_model_rx_message(void);
+
 /* DPI-C */
 #ifdef SBY_MODEL_DPI
 #include "svdpi.h"
@@ -225,6 +349,60 @@ int sby_st_timestamp(long long cycle);
 int sby_st_event_ts(long long cycle, int delay);
 int sby_st_stored(int addr, int data);
 int sby_st_errors(void);
+void sby_nb_init(int n, int seed, int chip_id, int format);
+void sby_nb_workload(int n, double occupancy, int events_per_stream,
+                     int hit_limit, double trigger_rate);
+void sby_nb_cluster_sizes_clear(int n);
+void sby_nb_cluster_size_add(int n, int size);
+void sby_nb_traffic(int n, double gap_rate, double readback_rate,
+                    double format_rate, double test_rate);
+void sby_nb_trigger(int n);
+void sby_nb_set_format(int n, int format);
+void sby_nb_readback(int n, int addr, int data);
+void sby_nb_link_test(int n, int code, int word, int length);
+void sby_nb_cycle(int n, long long cycle, int *valid, svBitVecVal *data,
+                  int *ctrl);
+int sby_nb_next_block(int n, svBitVecVal *data);
+int sby_nb_num_sent(int n);
+int sby_nb_get_sent(int n, int index, svBitVecVal *data, long long *cycle);
+int sby_nb_sent_index(int n, long long cycle);
+int sby_nb_num_idle(int n);
+int sby_nb_format(int n);
+int sby_nb_refused(int n);
+int sby_nb_num_streams(int n);
+int sby_nb_num_events(int n);
+void sby_nb_get_event(int n, int ev, int *tag, int *ts, int *truncated,
+                      int *num_regions, int *stream);
+void sby_nb_get_region(int n, int ev, int r, int *ccol, int *qrow, int *hitmap,
+                       svBitVecVal *tot);
+int sby_agg_filter(int input, int ctrl, const svBitVecVal *block,
+                   svBitVecVal *out);
+void sby_agg_period_add(long long set_cycle, long long clear_cycle);
+int sby_agg_check(int n, int input, long long set_cycle, long long clear_cycle,
+                  int *forwarded, int *missing, int *uncertain, int *errors,
+                  int *cuts);
+int sby_agg_compare_events(int n, int input, int *streams, int *events);
+int sby_agg_stream_fate(int n, int s);
+const char *sby_agg_message(void);
+void sby_rx_reset(void);
+void sby_rx_format(int chip, int format);
+int sby_rx_block(int ctrl, const svBitVecVal *block);
+void sby_rx_flush(void);
+int sby_rx_num_events(int chip);
+void sby_rx_get_event(int chip, int ev, int *tag, int *truncated,
+                      int *num_regions, int *stream, int *first_in_stream);
+int sby_rx_get_event_ts(int chip, int ev);
+void sby_rx_get_region(int chip, int ev, int r, int *ccol, int *qrow,
+                       int *hitmap, svBitVecVal *tot);
+int sby_rx_num_streams(int chip);
+int sby_rx_stream_chip_id(int chip, int s);
+int sby_rx_dec_errors(int chip);
+int sby_rx_num_seen(int input);
+int sby_rx_get_seen(int input, int index, svBitVecVal *block);
+int sby_rx_num_cuts(int input);
+int sby_rx_unfiled(void);
+int sby_rx_errors(void);
+const char *sby_rx_message(void);
 #endif
 
 #ifdef __cplusplus

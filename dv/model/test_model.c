@@ -2166,6 +2166,648 @@ static void test_st_model_checks(void) {
   result(name, before);
 }
 
+/* AGGREGATION INPUT */
+#define AGG_FIFO 8
+#define AGG_MAX_SEEN 400000
+#define OWN_MAX_EVENTS 4096
+
+enum { SIM_WAIT_MARKER, SIM_WAIT_START, SIM_FORWARD, SIM_DROP };
+
+/* A plain input unit that forwards in the cycle a block arrives */
+typedef struct {
+  int state;
+  int in_test;
+  int cut_owed;
+  uint64_t fifo[AGG_FIFO];
+  int fifo_ctrl[AGG_FIFO];
+  int head;
+  int count;
+  int forwarded;
+  int dropped;
+  int errors;
+  int cuts;
+} agg_sim_t;
+
+static void sim_push(agg_sim_t *sim, uint64_t block, int ctrl) {
+  int tail = (sim->head + sim->count) % AGG_FIFO;
+  sim->fifo[tail] = block;
+  sim->fifo_ctrl[tail] = ctrl;
+  sim->count++;
+}
+
+static void sim_cycle(agg_sim_t *sim, int input, int valid, int ctrl,
+                      uint64_t block) {
+  int room = AGG_FIFO - sim->count;
+  int type = (int)(block >> 56);
+
+  if (sim->cut_owed && room > 0) {
+    sim_push(sim, 0x05ull << 56 | (uint64_t)input, 1);
+    sim->cut_owed = 0;
+    sim->cuts++;
+    room--;
+  }
+  if (!valid) return;
+
+  if (ctrl) {
+    if (type == 0x01) return;
+    if (type == 0x04) {
+      sim->in_test = 1;
+      return;
+    }
+    if (type == 0x02 || type == 0x03) {
+      if (type == 0x03) sim->in_test = 0;
+      if (sim->state == SIM_WAIT_MARKER) sim->state = SIM_WAIT_START;
+      if (room > 0) {
+        sim_push(sim, (block & 0x00ffffffffffffffull) |
+                          (uint64_t)(0x80 + 0x10 * (input + 1) + type) << 56,
+                 1);
+        sim->forwarded++;
+      } else {
+        sim->dropped++;
+      }
+      return;
+    }
+    sim->errors++;
+    return;
+  }
+
+  if (sim->in_test || sim->state == SIM_WAIT_MARKER) return;
+  if (block >> 63) {
+    if (room > 0) {
+      sim_push(sim, block, 0);
+      sim->forwarded++;
+      sim->state = SIM_FORWARD;
+    } else {
+      sim->dropped++;
+      sim->state = SIM_DROP;
+    }
+  } else if (sim->state == SIM_FORWARD) {
+    if (room > 0) {
+      sim_push(sim, block, 0);
+      sim->forwarded++;
+    } else {
+      sim->dropped++;
+      sim->state = SIM_DROP;
+      sim->cut_owed = 1;
+    }
+  } else if (sim->state == SIM_DROP) {
+    sim->dropped++;
+  }
+}
+
+typedef struct {
+  int num_nb;
+  int own_format;       /* marker byte of our deal */
+  double own_rate;      /* own streams per cycle */
+  long long cycles;
+  long long set_cycle;
+  long long stall_from; /* no deal in [stall_from, stall_to) */
+  long long stall_to;
+} agg_run_t;
+
+static agg_sim_t agg_sim[SBY_NUM_AGG];
+static int own_tag[OWN_MAX_EVENTS];
+static int own_regions[OWN_MAX_EVENTS];
+static int own_events;
+
+/* One event of ours, one to three regions, in a stream of its own */
+static int own_stream(int format, uint64_t *own_queue, int queued) {
+  int regions = 1 + rng_below(3);
+  int blocks;
+  sby_model_enc_stream_begin(format & 1, (format >> 1) & 1, (format >> 2) & 1,
+                             (format >> 3) & 3, 0);
+  sby_model_enc_event_begin(own_events & 0xff);
+  for (int r = 0; r < regions; r++)
+    sby_model_enc_region(1 + 10 * r + rng_below(10), rng_below(192),
+                         1 + rng_below(0xffff), rng());
+  sby_model_enc_event_end(0);
+  blocks = sby_model_enc_stream_end();
+  own_tag[own_events] = own_events & 0xff;
+  own_regions[own_events] = regions;
+  own_events++;
+  for (int b = 0; b < blocks; b++)
+    own_queue[queued + b] = sby_model_enc_get_block(b);
+  return queued + blocks;
+}
+
+static uint64_t own_queue[1 << 16];
+
+/* Neighbors already set up. Runs the inputs and a deal of one block per cycle
+   into the receiver, then drains. */
+static void agg_run(const agg_run_t *run) {
+  int own_head = 0;
+  int own_len = 0;
+  int share = 0;
+  int pointer = 0;
+  long long t;
+
+  memset(agg_sim, 0, sizeof(agg_sim));
+  own_events = 0;
+  sby_model_rx_reset();
+  sby_model_rx_format(0, run->own_format);
+  for (int i = 0; i < run->num_nb; i++)
+    sby_model_rx_format(1 + i, sby_model_nb_format(i));
+
+  for (t = 0;; t++) {
+    int busy = 0;
+    int waiting = 0;
+    for (int i = 0; i < run->num_nb; i++) {
+      uint64_t data = 0;
+      int ctrl = 0;
+      int valid = t < run->cycles ? sby_model_nb_cycle(i, t, &data, &ctrl) : 0;
+      sim_cycle(&agg_sim[i], i, valid && t >= run->set_cycle, ctrl, data);
+      busy |= agg_sim[i].count > 0 || agg_sim[i].cut_owed;
+      waiting |= agg_sim[i].count > 0;
+    }
+    if (t < run->cycles && own_len < (1 << 15) &&
+        (double)(rng() % 1000000) / 1e6 < run->own_rate) {
+      if (own_head == own_len) own_head = own_len = 0;
+      own_len = own_stream(run->own_format, own_queue, own_len);
+    }
+    if (t >= run->cycles && !busy && own_head == own_len) break;
+    if (t >= run->stall_from && t < run->stall_to) continue;
+
+    /* deal */
+    if (own_head < own_len && (share == 3 || !waiting)) {
+      sby_model_rx_block(0, own_queue[own_head++]);
+      share = 0;
+    } else if (waiting) {
+      for (int k = 0; k < run->num_nb; k++) {
+        agg_sim_t *sim = &agg_sim[(pointer + k) % run->num_nb];
+        if (!sim->count) continue;
+        sby_model_rx_block(sim->fifo_ctrl[sim->head], sim->fifo[sim->head]);
+        sim->head = (sim->head + 1) % AGG_FIFO;
+        sim->count--;
+        pointer = (pointer + k + 1) % run->num_nb;
+        if (own_head < own_len) share++;
+        break;
+      }
+    }
+  }
+  sby_model_rx_flush();
+}
+
+/* Our own events against what we encoded */
+static void check_own_events(const char *name) {
+  int count = sby_model_rx_num_events(0);
+  check(count == own_events, name, "our chip: %d events decoded, %d encoded",
+        count, own_events);
+  for (int ev = 0; ev < count && ev < own_events; ev++) {
+    int tag, truncated, regions, stream, first;
+    sby_model_rx_get_event(0, ev, &tag, &truncated, &regions, &stream, &first);
+    if (tag != own_tag[ev] || regions != own_regions[ev]) {
+      check(0, name, "our event %d: tag %d regions %d, want %d and %d", ev, tag,
+            regions, own_tag[ev], own_regions[ev]);
+      break;
+    }
+  }
+}
+
+/* Check of neighbor n on input n, against the plain input unit */
+static void check_neighbor(const char *name, int n, long long set_cycle,
+                           int *streams) {
+  sby_agg_result_t res;
+  int events = 0;
+  int mismatches = sby_model_agg_check(n, n, set_cycle, -1, &res);
+  check(mismatches == 0, name, "neighbor %d: %s", n, res.message);
+  check(res.forwarded == agg_sim[n].forwarded, name,
+        "neighbor %d: %d forwarded, input unit %d", n, res.forwarded,
+        agg_sim[n].forwarded);
+  check(res.missing == agg_sim[n].dropped && res.uncertain == 0, name,
+        "neighbor %d: %d missing (%d uncertain), input unit dropped %d", n,
+        res.missing, res.uncertain, agg_sim[n].dropped);
+  check(res.cuts == agg_sim[n].cuts, name, "neighbor %d: %d cuts, input unit %d",
+        n, res.cuts, agg_sim[n].cuts);
+  check(res.errors == agg_sim[n].errors, name,
+        "neighbor %d: %d errors, input unit %d", n, res.errors,
+        agg_sim[n].errors);
+  mismatches = sby_model_agg_compare_events(n, n, streams, &events);
+  check(mismatches == 0, name, "neighbor %d events: %s", n,
+        sby_model_agg_message());
+  check(*streams > 0 && events > 0, name,
+        "neighbor %d: %d streams and %d events compared", n, *streams, events);
+}
+
+static int count_fate(int n, int fate) {
+  int count = 0;
+  for (int s = 0; s < sby_model_nb_num_streams(n); s++)
+    count += sby_model_agg_stream_fate(n, s) == fate;
+  return count;
+}
+
+/* The checker on the receiver's blocks of input n, with one seen block
+   removed, replaced or added at index */
+static uint64_t alt_sent[AGG_MAX_SEEN], alt_seen[AGG_MAX_SEEN];
+static int alt_sent_ctrl[AGG_MAX_SEEN], alt_seen_ctrl[AGG_MAX_SEEN];
+static long long alt_cycle[AGG_MAX_SEEN];
+
+enum { EDIT_NONE, EDIT_REMOVE, EDIT_INSERT };
+
+static int check_edited(int n, long long set_cycle, int edit, int index,
+                        int ctrl, uint64_t block) {
+  int num_sent = sby_model_nb_num_sent(n);
+  int num_seen = 0;
+  long long set = set_cycle;
+  long long clear = -1;
+  sby_agg_result_t res;
+
+  for (int i = 0; i < num_sent && i < AGG_MAX_SEEN; i++)
+    alt_sent_ctrl[i] = sby_model_nb_get_sent(n, i, &alt_sent[i], &alt_cycle[i]);
+  for (int i = 0; i < sby_model_rx_num_seen(n) && num_seen < AGG_MAX_SEEN - 1;
+       i++) {
+    if (i == index && edit == EDIT_INSERT) {
+      alt_seen[num_seen] = block;
+      alt_seen_ctrl[num_seen++] = ctrl;
+    }
+    if (i == index && edit == EDIT_REMOVE) continue;
+    alt_seen_ctrl[num_seen] = sby_model_rx_get_seen(n, i, &alt_seen[num_seen]);
+    num_seen++;
+  }
+  return sby_model_agg_check_blocks(n, alt_sent, alt_sent_ctrl, alt_cycle,
+                                    num_sent, alt_seen, alt_seen_ctrl, num_seen,
+                                    &set, &clear, 1, NULL, &res);
+}
+
+static int find_seen(int n, int ctrl, uint64_t mask, uint64_t value, int from) {
+  for (int i = from; i < sby_model_rx_num_seen(n); i++) {
+    uint64_t block;
+    if (sby_model_rx_get_seen(n, i, &block) == ctrl && (block & mask) == value)
+      return i;
+  }
+  return -1;
+}
+
+static void test_agg_filter(void) {
+  const char *name = "agg_filter";
+  int before = failed;
+  uint64_t out;
+
+  for (int n = 0; n < SBY_NUM_AGG; n++) {
+    int base = 0x92 + 0x10 * n;
+    check(sby_model_agg_filter(n, 1, 0x0200123400000000ull, &out) ==
+                  SBY_AGG_CONTROL &&
+              out == ((uint64_t)base << 56 | 0x00123400000000ull),
+          name, "input %d read-back %016llx", n, (unsigned long long)out);
+    check(sby_model_agg_filter(n, 1, 0x03000000000000d7ull, &out) ==
+                  SBY_AGG_CONTROL &&
+              out == ((uint64_t)(base + 1) << 56 | 0xd7),
+          name, "input %d marker %016llx", n, (unsigned long long)out);
+    check(sby_model_agg_filter(n, 1, 0x0100000000000000ull, &out) == SBY_AGG_IDLE,
+          name, "idle");
+    check(sby_model_agg_filter(n, 1, 0x0400000000051234ull, &out) == SBY_AGG_TEST,
+          name, "test start");
+    check(sby_model_agg_filter(n, 0, 0x0400000000051234ull, &out) ==
+                  SBY_AGG_DATA &&
+              out == 0x0400000000051234ull,
+          name, "data block with a control type byte");
+    for (int type = 0; type < 256; type++)
+      if (type < 1 || type > 4)
+        check(sby_model_agg_filter(n, 1, (uint64_t)type << 56, &out) ==
+                  SBY_AGG_ERROR,
+              name, "type %02x is an error", type);
+    check(sby_model_agg_cut_block(n) == (0x05ull << 56 | (uint64_t)n), name,
+          "cut block of input %d", n);
+  }
+  result(name, before);
+}
+
+static void test_agg_round_trip(void) {
+  const char *name = "agg_round_trip";
+  int before = failed;
+  agg_run_t run = {1, 0x06, 0.002, 60000, 0, -1, -1};
+  int streams = 0;
+  int index;
+
+  sby_model_nb_init(0, 11, 1, 0x03);
+  sby_model_nb_workload(0, 2e-4, 4, 0, 1.0 / 80);
+  sby_model_nb_traffic(0, 0.2, 0.05, 0.2, 0.0);
+  agg_run(&run);
+
+  check(agg_sim[0].dropped == 0, name, "input unit dropped %d",
+        agg_sim[0].dropped);
+  check_neighbor(name, 0, run.set_cycle, &streams);
+  check(count_fate(0, SBY_AGG_STREAM_DELIVERED) == streams, name,
+        "%d streams delivered, %d compared",
+        count_fate(0, SBY_AGG_STREAM_DELIVERED), streams);
+  check(sby_model_rx_errors() == 0, name, "receiver: %s", sby_model_rx_message());
+  check_own_events(name);
+  check(find_seen(0, 1, 0xffull << 56, 0x93ull << 56, 1) > 0, name,
+        "no format change forwarded");
+
+  /* a data block lost without a trace must be seen */
+  index = find_seen(0, 0, 1ull << 63, 0, 100);
+  check(index > 0 && check_edited(0, run.set_cycle, EDIT_REMOVE, index, 0, 0) > 0,
+        name, "a lost data block passes the check");
+  index = find_seen(0, 1, 0xffull << 56, 0x92ull << 56, 0);
+  check(index >= 0 && check_edited(0, run.set_cycle, EDIT_REMOVE, index, 0, 0) == 0,
+        name, "a lost read-back is a drop, not a mismatch");
+  check(check_edited(0, run.set_cycle, EDIT_NONE, -1, 0, 0) == 0, name,
+        "the unedited blocks fail");
+  result(name, before);
+}
+
+static void test_agg_full_fifo(void) {
+  const char *name = "agg_full_fifo";
+  int before = failed;
+  agg_run_t run = {2, 0x04, 0.0, 40000, 0, 9000, 9400};
+  int streams = 0;
+  int cut;
+
+  for (int n = 0; n < 2; n++) {
+    sby_model_nb_init(n, 20 + n, 1 + n, n ? 0x83 : 0x01);
+    sby_model_nb_workload(n, 1e-4, 2, 0, 1.0);
+    sby_model_nb_traffic(n, 0.0, 0.02, 0.0, 0.0);
+  }
+  agg_run(&run);
+
+  for (int n = 0; n < 2; n++) {
+    check(agg_sim[n].dropped > 0 && agg_sim[n].cuts > 0, name,
+          "input %d: %d dropped, %d cuts", n, agg_sim[n].dropped,
+          agg_sim[n].cuts);
+    check_neighbor(name, n, run.set_cycle, &streams);
+    check(count_fate(n, SBY_AGG_STREAM_CUT) == agg_sim[n].cuts, name,
+          "input %d: %d cut streams, %d cuts", n, count_fate(n, SBY_AGG_STREAM_CUT),
+          agg_sim[n].cuts);
+    check(count_fate(n, SBY_AGG_STREAM_DROPPED) > 0, name,
+          "input %d: no stream dropped whole", n);
+  }
+  check(sby_model_rx_errors() == 0, name, "receiver: %s", sby_model_rx_message());
+  check(sby_model_rx_num_cuts(0) == agg_sim[0].cuts, name, "receiver cuts");
+
+  /* the cut is needed, and only where it is owed */
+  cut = find_seen(0, 1, ~0ull, 0x05ull << 56, 0);
+  check(cut > 0 && check_edited(0, run.set_cycle, EDIT_REMOVE, cut, 0, 0) > 0,
+        name, "a missing cut passes the check");
+  check(cut > 0 && check_edited(0, run.set_cycle, EDIT_INSERT, cut + 2, 1,
+                                0x05ull << 56) > 0,
+        name, "a second cut passes the check");
+  check(cut > 0 && check_edited(0, run.set_cycle, EDIT_INSERT, cut, 1,
+                                0x05ull << 56 | 1) > 0,
+        name, "a cut of another input passes the check");
+  result(name, before);
+}
+
+/* A stream that fills its last block exactly, whose successor is dropped
+   whole: no cut, and the first stream is complete */
+static void test_agg_boundary(void) {
+  const char *name = "agg_boundary";
+  int before = failed;
+  uint64_t sent[64];
+  int sent_ctrl[64];
+  long long cycle[64];
+  uint64_t seen[64];
+  int seen_ctrl[64];
+  int num_sent = 0;
+  int num_seen = 0;
+  int a_blocks = 0;
+  int a_events = 0;
+  int tries;
+  long long set = 0;
+  long long clear = -1;
+  sby_agg_result_t res;
+  int fate[64];
+  const int chip = 2;
+
+  for (tries = 0; tries < 5000; tries++) {
+    int regions = 1 + rng_below(6);
+    sby_model_enc_stream_begin(1, 1, 1, chip, 0);
+    sby_model_enc_event_begin(0x5a);
+    for (int r = 0; r < regions; r++)
+      sby_model_enc_region(1 + 8 * r + rng_below(8), rng_below(192),
+                           1 + rng_below(0xffff), rng());
+    sby_model_enc_event_end(0);
+    a_blocks = sby_model_enc_stream_end();
+    if (sby_model_enc_stream_bits() % 61 == 0 && a_blocks >= 2) break;
+  }
+  check(tries < 5000, name, "no stream ends on a block boundary");
+  a_events = 1;
+
+  sent[num_sent] = 0x0300000000000000ull | 0x07 | chip << 3;
+  sent_ctrl[num_sent++] = 1;
+  for (int b = 0; b < a_blocks; b++) {
+    sent[num_sent] = sby_model_enc_get_block(b);
+    sent_ctrl[num_sent++] = 0;
+  }
+
+  /* B, dropped whole, then C */
+  for (int s = 0; s < 2; s++) {
+    int blocks;
+    sby_model_enc_stream_begin(1, 1, 1, chip, 0);
+    sby_model_enc_event_begin(0x60 + s);
+    sby_model_enc_region(3, 7, 0x0101, 0x55);
+    sby_model_enc_region(9, 100, 0xf00f, 0x1234);
+    sby_model_enc_event_end(0);
+    blocks = sby_model_enc_stream_end();
+    for (int b = 0; b < blocks; b++) {
+      sent[num_sent] = sby_model_enc_get_block(b);
+      sent_ctrl[num_sent++] = 0;
+    }
+  }
+  for (int i = 0; i < num_sent; i++) cycle[i] = 4 * i;
+
+  /* seen: the marker, all of A, none of B, all of C */
+  sby_model_agg_filter(0, 1, sent[0], &seen[0]);
+  seen_ctrl[num_seen++] = 1;
+  for (int i = 1; i < num_sent; i++) {
+    int in_b = i > a_blocks && i <= a_blocks + (num_sent - 1 - a_blocks) / 2;
+    if (in_b) continue;
+    seen[num_seen] = sent[i];
+    seen_ctrl[num_seen++] = 0;
+  }
+  check(sby_model_agg_check_blocks(0, sent, sent_ctrl, cycle, num_sent, seen,
+                                   seen_ctrl, num_seen, &set, &clear, 1, fate,
+                                   &res) == 0,
+        name, "%s", res.message);
+  check(res.missing == (num_sent - 1 - a_blocks) / 2 && res.cuts == 0, name,
+        "%d missing, %d cuts", res.missing, res.cuts);
+  check(fate[1 + a_blocks] == SBY_AGG_DROPPED, name, "B's start not dropped");
+
+  /* a cut after A would discard a whole stream */
+  seen[num_seen] = seen[num_seen - 1];
+  seen_ctrl[num_seen] = 0;
+  for (int i = num_seen - 1; i > a_blocks + 1; i--) {
+    seen[i] = seen[i - 1];
+    seen_ctrl[i] = seen_ctrl[i - 1];
+  }
+  seen[a_blocks + 1] = sby_model_agg_cut_block(0);
+  seen_ctrl[a_blocks + 1] = 1;
+  check(sby_model_agg_check_blocks(0, sent, sent_ctrl, cycle, num_sent, seen,
+                                   seen_ctrl, num_seen + 1, &set, &clear, 1,
+                                   NULL, &res) > 0,
+        name, "a cut after a whole stream passes the check");
+
+  /* the receiver keeps A whole and decodes C */
+  sby_model_rx_reset();
+  sby_model_rx_format(0, 0x04);
+  sby_model_rx_format(1, 0x07 | chip << 3);
+  for (int i = 0; i <= num_seen; i++)
+    if (i != a_blocks + 1) sby_model_rx_block(seen_ctrl[i], seen[i]);
+  sby_model_rx_flush();
+  check(sby_model_rx_num_streams(1) == 2 && sby_model_rx_num_events(1) == a_events + 1,
+        name, "receiver: %d streams, %d events", sby_model_rx_num_streams(1),
+        sby_model_rx_num_events(1));
+  check(sby_model_rx_stream_error(1, 0) == 0 && sby_model_rx_dec_errors(1) == 0,
+        name, "stream ending on the boundary decoded with an error");
+  {
+    int tag, truncated, regions, stream, first;
+    sby_model_rx_get_event(1, 1, &tag, &truncated, &regions, &stream, &first);
+    check(tag == 0x61 && regions == 2, name, "stream C: tag %02x, %d regions",
+          tag, regions);
+  }
+  result(name, before);
+}
+
+static void test_agg_link_test(void) {
+  const char *name = "agg_link_test";
+  int before = failed;
+  agg_run_t run = {1, 0x04, 0.0, 60000, 40, -1, -1};
+  int streams = 0;
+  int starts_in_test = 0;
+  int tests = 0;
+  int pattern = -1;
+
+  sby_model_nb_init(0, 5, 3, 0x02);
+  sby_model_nb_workload(0, 1e-4, 3, 0, 1.0 / 40);
+  sby_model_nb_traffic(0, 0.1, 0.02, 0.1, 0.004);
+  sby_model_nb_link_test(0, SBY_LINK_PRBS7, 0, 30);
+  agg_run(&run);
+  check_neighbor(name, 0, run.set_cycle, &streams);
+  check(sby_model_rx_errors() == 0, name, "receiver: %s", sby_model_rx_message());
+
+  for (int i = 0, in_test = 0; i < sby_model_nb_num_sent(0); i++) {
+    uint64_t block;
+    long long cycle;
+    int ctrl = sby_model_nb_get_sent(0, i, &block, &cycle);
+    if (ctrl && block >> 56 == 0x04) {
+      in_test = 1;
+      tests++;
+    } else if (ctrl && block >> 56 == 0x03) {
+      in_test = 0;
+    } else if (!ctrl && in_test) {
+      if (block >> 63) starts_in_test++;
+      if (pattern < 0 && cycle > run.set_cycle + 400) pattern = i;
+    }
+  }
+  check(tests > 3 && starts_in_test > 10, name,
+        "%d tests, %d pattern blocks with NS", tests, starts_in_test);
+
+  /* a pattern block forwarded is a mismatch */
+  if (pattern >= 0) {
+    uint64_t block;
+    long long cycle;
+    int at = 0;
+    sby_model_nb_get_sent(0, pattern, &block, &cycle);
+    while (at < sby_model_rx_num_seen(0)) {
+      uint64_t seen;
+      sby_model_rx_get_seen(0, at, &seen);
+      if (seen == block) break;
+      at++;
+    }
+    check(at == sby_model_rx_num_seen(0), name, "pattern block forwarded");
+    check(check_edited(0, run.set_cycle, EDIT_INSERT, 200, 0, block) > 0, name,
+          "an inserted pattern block passes the check");
+  }
+  check(pattern >= 0, name, "no pattern block to insert");
+  result(name, before);
+}
+
+static void test_agg_three_chips(void) {
+  const char *name = "agg_three_chips";
+  int before = failed;
+  agg_run_t run = {3, 0x06, 0.004, 60000, 0, -1, -1};
+  static const int formats[3] = {0x00, 0x83, 0x01};
+  int streams = 0;
+
+  /* the second run gives neighbor 2 the chip ID of neighbor 1 */
+  for (int shared = 0; shared < 2; shared++) {
+    for (int n = 0; n < 3; n++) {
+      sby_model_nb_init(n, 40 + n, shared && n == 2 ? 2 : 1 + n, formats[n]);
+      sby_model_nb_workload(n, 1e-4 * (n + 1), 1 + 5 * n, n == 2 ? 20 : 0,
+                            1.0 / 200);
+      sby_model_nb_traffic(n, 0.3, 0.01, 0.1, 0.002);
+    }
+    agg_run(&run);
+    if (shared) {
+      sby_agg_result_t res;
+      check(sby_model_agg_check(1, 1, run.set_cycle, -1, &res) > 0, name,
+            "neighbor 1 passes with neighbor 2's blocks under its input");
+      check(sby_model_agg_check(2, 2, run.set_cycle, -1, &res) > 0 ||
+                res.missing != agg_sim[2].dropped,
+            name, "neighbor 2 passes with its blocks filed elsewhere");
+      continue;
+    }
+    {
+      sby_agg_result_t res;
+      check(sby_model_agg_check(0, 1, run.set_cycle, -1, &res) > 0, name,
+            "neighbor 0 passes against input 1");
+    }
+    for (int n = 0; n < 3; n++) check_neighbor(name, n, run.set_cycle, &streams);
+    check(sby_model_rx_errors() == 0 && sby_model_rx_unfiled() == 0, name,
+          "receiver: %s", sby_model_rx_message());
+    check_own_events(name);
+    check(own_events > 50, name, "%d own events", own_events);
+  }
+  result(name, before);
+}
+
+/* Clear of the enable: the stream in flight goes whole, a stream start from
+   E - 1 on is ignored, and blocks that meet an owed cut are uncertain */
+static int clear_case(long long clear, const int *seen_index, int num_seen,
+                      sby_agg_result_t *res) {
+  static const uint64_t sent[6] = {
+      0x0300000000000015ull, 0xa000000000000001ull, 0x2000000000000002ull,
+      0x2000000000000003ull, 0xa000000000000004ull, 0x2000000000000005ull};
+  static const int sent_ctrl[6] = {1, 0, 0, 0, 0, 0};
+  static const long long cycle[6] = {0, 4, 8, 12, 16, 20};
+  uint64_t seen[8];
+  int seen_ctrl[8];
+  long long set = 0;
+
+  for (int i = 0; i < num_seen; i++) {
+    if (seen_index[i] < 0) {
+      seen[i] = sby_model_agg_cut_block(0);
+      seen_ctrl[i] = 1;
+    } else {
+      sby_model_agg_filter(0, sent_ctrl[seen_index[i]], sent[seen_index[i]],
+                           &seen[i]);
+      seen_ctrl[i] = sent_ctrl[seen_index[i]];
+    }
+  }
+  return sby_model_agg_check_blocks(0, sent, sent_ctrl, cycle, 6, seen,
+                                    seen_ctrl, num_seen, &set, &clear, 1, NULL,
+                                    res);
+}
+
+static void test_agg_enable_clear(void) {
+  const char *name = "agg_enable_clear";
+  int before = failed;
+  static const int whole_a[4] = {0, 1, 2, 3};
+  static const int a_and_b[6] = {0, 1, 2, 3, 4, 5};
+  static const int cut_a[3] = {0, 1, -1};
+  sby_agg_result_t res;
+  int bad;
+
+  bad = clear_case(10, whole_a, 4, &res);
+  check(!bad && res.forwarded == 4 && res.missing == 0, name,
+        "clear in a stream: %s, %d forwarded", res.message, res.forwarded);
+  check(clear_case(10, a_and_b, 6, &res) > 0, name,
+        "a stream start after the clear passes");
+  bad = clear_case(17, whole_a, 4, &res);
+  check(!bad, name, "stream start in E - 1 not ignored: %s", res.message);
+  bad = clear_case(21, a_and_b, 6, &res);
+  check(!bad && res.forwarded == 6, name,
+        "stream start before E - 1 not taken: %s", res.message);
+  bad = clear_case(21, whole_a, 4, &res);
+  check(bad || res.missing > 0, name,
+        "a stream start before E - 1 may go missing");
+  bad = clear_case(10, cut_a, 3, &res);
+  check(!bad && res.missing == 1 && res.uncertain == 1 && res.cuts == 1, name,
+        "owed cut at the clear: %s, %d missing, %d uncertain", res.message,
+        res.missing, res.uncertain);
+  check(clear_case(10, cut_a, 2, &res) > 0, name, "an owed cut may be left out");
+  result(name, before);
+}
+
 int main(void) {
   test_reference_example();
   test_all_hitmaps();
@@ -2202,6 +2844,13 @@ int main(void) {
   test_st_timestamp();
   test_st_ring_reference();
   test_st_model_checks();
+  test_agg_filter();
+  test_agg_round_trip();
+  test_agg_full_fifo();
+  test_agg_boundary();
+  test_agg_link_test();
+  test_agg_three_chips();
+  test_agg_enable_clear();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
