@@ -8,11 +8,12 @@ stores each entry once between the EoC buffer's SRAM read register and the
 builder's select, worked through its plan before the RTL was written. Finding
 21 is the registered view that took the loop from the EoC view to the
 builder's pop off zero slack. Findings 22 to 26 come from the link test
-patterns, findings 27 to 30 from the ToT histogram and findings 31 to 35 from
-the self-triggered mode, each worked through its plan before the RTL was
-written, with only the requirements and the plan at hand. Each finding below
-was worked as a concrete case. The table gives the case, its severity, the fix
-now in the design, and the test or run that covers it. Test names are those of
+patterns, findings 27 to 30 from the ToT histogram, findings 31 to 35 from
+the self-triggered mode and findings 36 to 40 from the aggregation input,
+each worked through its plan before the RTL was written, with only the
+requirements and the plan at hand. Each finding below was worked as a
+concrete case. The tables give the case, its severity, the fix now in the
+design, and the test or run that covers it. Test names are those of
 ``make test`` (``top_`` tests in ``dv/tests/top_tests.txt``, ``unit_`` tests
 under ``dv/unit``). A formal task is named by its directory under
 ``dv/formal`` and its task in the ``.sby`` file.
@@ -444,3 +445,79 @@ under ``dv/unit``). A formal task is named by its directory under
        a refused cycle's hits to be absent.
      - ``top_st_stall_refusals`` (serializer stalls with 64 in flight,
        refusals counted against ``TRIG_REFUSED``)
+
+Aggregation input
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 36
+     - A neighbor sends S1 (NS), S2, S3, S4, a read-back block R, S5 and S6.
+       The FIFO fills before S3, so S3 and S4 are dropped. R ends the drop,
+       and S5 and S6 are forwarded after the cut, for a chip with no open
+       stream. An enable rise during S2 forwards the same tail with no cut.
+     - high
+     - Control blocks and data blocks are handled apart. A control block
+       never ends a drop or a wait, and data resumes only at a stream start.
+     - ``top_agg_cut_readback`` (a stalled serializer fills the FIFO with a
+       neighbor read-back block inside the cut stream, every chip's streams
+       decoded and the cut stream discarded whole) and the ``agg_input``
+       formal checks of ``make formal`` (the forwarded data of a cut stream
+       is a prefix followed by its cut)
+   * - 37
+     - Neighbor stream P ends exactly on a block boundary and is forwarded
+       whole. Q1 (NS) finds the FIFO full, Q is dropped, and a cut enters
+       ahead of R1. The receiver discards the complete P. An enable cleared
+       after P leaves the same doubt.
+     - high
+     - A cut is owed only when a block without NS is dropped after its
+       stream's first block was forwarded. A cleared enable takes effect at
+       the next stream start. While a cut is owed, a stream start needs room
+       for both.
+     - ``top_agg_cut_boundary`` (a full FIFO right after a stream that ends
+       exactly on a block boundary, P decoded whole and the drop count
+       exact) and ``top_agg_enable_clear_mid`` (an enable cleared in
+       mid-stream, the stream whole and the next stream start not counted)
+   * - 38
+     - Our ``FORMAT`` write turns chip ID off while neighbor blocks wait in
+       the FIFO behind the stopped deal. They go out in the new deal, where
+       bits 62:61 of our blocks are payload, so the receiver cannot tell
+       them from ours.
+     - high
+     - When our next stream turns chip ID off, the inputs stop forwarding,
+       and their FIFO contents and owed cuts are dealt before the markers,
+       in the old format.
+     - ``top_agg_chipid_off`` (chip ID turned off by our format change with
+       neighbor blocks waiting, every block before the markers decodable and
+       no neighbor block after them)
+   * - 39
+     - A neighbor runs a clock-pattern or PRBS test. Our input is enabled
+       during it, or our chip alone is reset, and misses the test-start
+       block. Pattern blocks with bit 63 set are forwarded as stream starts,
+       and the receiver decodes false hits for that chip ID.
+     - high
+     - After reset and after an enable rise, an input forwards nothing until
+       it has seen a neighbor read-back block or format marker, neither of
+       which is sent during a test. Data then starts at the next stream
+       start.
+     - ``top_agg_enable_during_test`` and ``top_agg_reset_during_test`` (no
+       pattern block forwarded, forwarding from the first read-back block
+       and the next stream start)
+   * - 40
+     - One lane, two neighbors at full rate. Neighbor blocks always win the
+       deal, so our stream in flight never ends, a ``LANES`` write never
+       takes effect, reads are never answered and every trigger is refused.
+     - medium
+     - While our own blocks wait, at least one in every four dealt blocks is
+       ours. Overloaded inputs are cut and counted. The specification gives
+       the input rates that each lane count forwards without a cut.
+     - ``top_agg_share_one_lane`` (two full-rate neighbors on one lane, cuts
+       counted, our own blocks dealt at the share, a ``LANES`` write and a
+       read answered)

@@ -9,6 +9,8 @@ triggers on an 8-bit command port, or in self-triggered mode makes its own
 from the hit-or signals of the matrix. It reads the triggered regions over 48
 column buses, builds events in trigger order, encodes them into streams, cuts
 the streams into 64-bit blocks and deals the blocks over one to four lanes.
+It can also forward the blocks of up to three neighbor chips on its own
+lanes.
 
 This document is what is seen at the ports and registers. It is written so
 that the block can be verified from it alone. The reference model in
@@ -152,6 +154,19 @@ Top-level ports
      - out
      - 4 x 1
      - lane l is powered down
+   * - ``i_agg_valid[n]``
+     - in
+     - 3 x 1
+     - aggregation input n presents a block from a neighbor's lane, see
+       "Aggregation input"
+   * - ``i_agg_data[n]``
+     - in
+     - 3 x 64
+     - the block
+   * - ``i_agg_ctrl[n]``
+     - in
+     - 3 x 1
+     - 1 for a control block, 0 for a data block
 
 Pixel (row r, column k) of region (ccol, qrow) is matrix row ``qrow x 2 + r``
 and matrix column ``(ccol - 1) x 8 + k``. Group g holds ccol ``6g + 1`` to
@@ -333,9 +348,10 @@ test, pattern blocks take the place of idle blocks on the test lanes, as
 given under "Link test patterns".
 
 Lane count. ``LANES`` selects 1, 2 or 4 active lanes (lanes 0, 0 to 1, or 0
-to 3). Data blocks and register read-back blocks form one sequence, dealt in
-order, round robin over the active lanes, starting at lane 0 after reset and
-after every format change. A receiver rebuilds the sequence by taking the
+to 3). Data blocks, register read-back blocks and the forwarded blocks of
+the aggregation inputs form one sequence, dealt in order, round robin over
+the active lanes, starting at lane 0 after reset and after every format
+change. A receiver rebuilds the sequence by taking the
 next non-idle block from lane 0, 1, and so on. An inactive lane has
 ``o_lane_valid`` low and ``o_lane_pd`` high. A lane is powered down only
 after its last block has been accepted.
@@ -387,6 +403,19 @@ The first byte of a control block gives its type. Unused bits are zero.
      - ``8'h04``
      - bits 18:16 the pattern code, bits 15:0 the fixed word, as under
        "Link test patterns"
+   * - stream cut
+     - ``8'h05``
+     - bits 1:0 the aggregation input n, see "Aggregation input"
+   * - forwarded read-back
+     - ``8'h92``, ``8'hA2``, ``8'hB2``
+     - bits 55:0 of the neighbor's read-back block, for inputs 0, 1 and 2
+   * - forwarded format marker
+     - ``8'h93``, ``8'hA3``, ``8'hB3``
+     - bits 55:0 of the neighbor's format marker, for inputs 0, 1 and 2
+
+A forwarded block of input n has the type ``8'h80 + 16 x (n + 1)`` plus the
+neighbor's type, so our own format markers stay the only blocks of type
+``8'h03``.
 
 Link test patterns
 ------------------
@@ -822,6 +851,303 @@ trigger table, which holds the timestamps beside the tags, is clocked per
 trigger as before. In self-triggered mode the rest of the block wakes per
 trigger as in triggered mode.
 
+Aggregation input
+-----------------
+
+A chip can forward the output of up to three neighbor chips on its own
+lanes, so that a module of several chips needs fewer links off the detector.
+A neighbor is a chip of this design that runs one lane and does not
+aggregate itself. Its lane, after a deserializer outside the block, feeds one
+of our three aggregation inputs (n = 0 to 2). We forward its data blocks,
+read-back blocks and format markers in our dealt sequence, interleaved block
+by block with our own, and a receiver splits the merged sequence by the chip
+ID that every data block carries. With every bit of ``AGG_CTRL`` clear the
+input ports are not looked at and the block behaves as in the sections above.
+
+Input ports. ``i_agg_valid[n]``, ``i_agg_data[n]`` and ``i_agg_ctrl[n]``
+carry what the neighbor's lane carries, a block and its sideband (1 for a
+control block), in our clock domain. A block is on the port in a cycle with
+``i_agg_valid[n]`` high, and two blocks of one input are at least four cycles
+apart. There is no ready, because a serial link cannot be held, so a block
+that cannot be forwarded is dropped and counted.
+
+Chip IDs. A receiver can split the merged sequence only if every chip, ours
+and every enabled neighbor, runs with chip ID enabled and sends a chip ID of
+its own. The block does not check the neighbors' formats. It forwards only
+while its own deal has chip ID enabled, and it drops a neighbor stream that
+carries its own chip ID.
+
+Active input. Input n is active in cycle t when bit n of ``AGG_CTRL`` is set
+in t, or when the input was active in t - 1 and, at the start of t, it is
+forwarding a stream or owes a stream cut (both are defined below). A block on
+the port in an active cycle t is taken and decided in cycle t + 1. When it is
+forwarded, it is written into the input's FIFO at the edge that ends t + 1,
+so it can be dealt from cycle t + 2. A block on the port while the input is
+inactive is ignored and not counted. A block taken in the last active cycle
+is still decided in the next one. An input that becomes inactive returns to
+waiting for a marker (see "Start rule") and follows no neighbor link test.
+
+FIFO and room. Each input has a FIFO of eight blocks, each kept with its
+sideband. A block is forwarded only while the deal is open and the FIFO has
+room. The deal is open while the format in effect (the format of the blocks
+last dealt) has chip ID enabled and no chip-ID-off drain runs (see "Changes
+of our format" below). Room is the number of free entries at the start of
+the cycle, so a block dealt from the FIFO in the same cycle does not make
+room. A forwarded block keeps its sideband and its bits, except that a
+forwarded control block carries the forwarded type of its input, as given
+under "Control blocks". ``AGG_FORWARDED[n]`` counts every forwarded block.
+
+Filter. Each block taken is judged by its sideband and, for a control block,
+by its type in bits 63:56.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - block
+     - outcome
+   * - idle (``8'h01``)
+     - dropped and never counted
+   * - data block
+     - judged by the data state below. Bit 63 is the neighbor's NS and bits
+       62:61 its chip ID
+   * - read-back (``8'h02``) or format marker (``8'h03``)
+     - forwarded when the deal is open and there is room, otherwise dropped
+       and counted in ``AGG_DROPPED[n]``. It meets the start rule, and a
+       marker ends a neighbor link test
+   * - test start (``8'h04``)
+     - starts a neighbor link test, dropped and not counted
+   * - any other type (``8'h00``, ``8'h05`` to ``8'hFF``)
+     - dropped and counted in ``AGG_ERRORS[n]``
+
+Control blocks and data blocks are handled apart. A neighbor deals its
+read-back blocks inside its streams, so apart from meeting the start rule a
+control block never changes the data state and never owes a cut, and data
+resumes only at a stream start (a data block with NS set).
+
+Start rule. After reset, and whenever the input becomes active after being
+inactive, it forwards no data until it has seen a read-back block or a format
+marker. Neither is sent during a neighbor's link test, whose pattern blocks
+look like data blocks and half of them like stream starts. That first
+read-back block or marker is handled as in the filter, so it is forwarded
+when the deal is open and there is room, and it meets the rule either way.
+Data blocks before it are ignored and not counted. After it the input waits
+for a stream start, so it never forwards the tail of a stream whose head it
+did not see. Software starts an input by setting its bit in ``AGG_CTRL`` and
+then reading any register, which a neighbor on the same command line
+answers with a read-back block.
+
+Neighbor link test. A test-start block begins a neighbor link test, and the
+neighbor's next format marker ends it. The data blocks between them are
+pattern blocks. They are dropped and not counted, do not change the data
+state and never owe a cut, so a stream that the neighbor's test interrupts
+goes on after the test. A test-start block during a test (a pattern change of
+the neighbor) keeps the test running. A test that begins before the start
+rule is met is handled the same way, and the marker that ends it meets the
+rule.
+
+Data state. The input is in one of four data states, waiting for a marker
+(the start rule), waiting for a stream start, forwarding or dropping. A data
+block is handled by the table below, except that a stream start decided with
+bit n of ``AGG_CTRL`` clear is ignored (see "Enable changes"). Our chip ID is
+the chip ID field of the format in effect in the cycle of the decision, also
+while that format has chip ID disabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - state
+     - data block
+     - outcome
+   * - waiting for a marker
+     - any
+     - ignored and not counted
+   * - waiting for a stream start
+     - without NS
+     - ignored and not counted
+   * - waiting for a stream start, forwarding or dropping
+     - stream start
+     - forwarded when the deal is open, its chip ID differs from ours and
+       there is room for it after a cut written in the same cycle, and the
+       input is then forwarding. Otherwise it is dropped and counted in
+       ``AGG_DROPPED[n]``, also in ``AGG_ERRORS[n]`` when its chip ID equals
+       ours, and the input is then dropping
+   * - forwarding
+     - without NS
+     - forwarded when the deal is open and there is room. Otherwise it is
+       dropped and counted in ``AGG_DROPPED[n]``, a cut is owed, and the
+       input is then dropping
+   * - dropping
+     - without NS
+     - dropped and counted in ``AGG_DROPPED[n]``
+
+A stream whose first block was forwarded therefore leaves whole, or as a
+prefix followed by a stream cut. A stream whose first block was dropped is
+dropped whole and owes no cut, so the stream before it, which left whole,
+stays valid.
+
+Stream cut. A receiver cannot see where a stream ends until the next block of
+the same chip, so a cut must be explicit. A cut is owed from the cycle after
+a data block without NS is dropped while the input is forwarding. In every
+cycle that starts with a cut owed and with room, the stream-cut block (type
+``8'h05``, bits 1:0 the input number, every other bit zero, sideband 1) is
+written into the FIFO and the cut is no longer owed. A block decided in the
+same cycle is written behind the cut, and only if the room holds both, so a
+stream start with a cut owed needs two free entries. The cut therefore comes
+ahead of every later block of its input. It is written whether or not the
+deal is open, it is dealt like a forwarded block, and it is not counted in
+``AGG_FORWARDED[n]``.
+
+Enable changes. ``AGG_CTRL`` is acted on from the first cycle E in which the
+register holds the written value, two cycles after the write's last symbol.
+
+* Set. A block on the port of an inactive input in cycle E or later is
+  taken, and one before E is ignored. The block taken in E is decided under
+  the start rule.
+* Clear. A stream start decided in a cycle in which bit n is clear is
+  ignored and not counted, and the input then waits for a stream start, so
+  no stream start on the port in cycle E - 1 or later is forwarded. Every
+  other block taken is decided as if the bit were set. By the rule under
+  "Active input", the input becomes inactive in E when it is neither
+  forwarding nor owing a cut at the start of E. Otherwise it becomes
+  inactive in the cycle after the stream start that follows the stream in
+  flight is decided, so that stream is forwarded whole, or in the cycle
+  after its owed cut is written.
+* Set again before the input became inactive, the bit changes nothing, and
+  the input goes on in its state without the start rule.
+
+An inactive input's FIFO still empties through the deal.
+
+Changes of our format. Our format changes only with a stream of ours, so
+after a ``FORMAT`` write that enables chip ID the deal opens only once a
+stream of ours in the new format is dealt. Software therefore sends one
+trigger after such a write. A neighbor block that meets a format change of
+ours has one of these outcomes:
+
+* Chip ID enabled before and after (a change of the chip ID, the lane count
+  or any other field). The neighbor blocks in the FIFOs wait behind the
+  stopped deal and are dealt in the new deal, after the markers. The deal
+  stays open, so blocks decided meanwhile are forwarded while the FIFO has
+  room. A stream start is compared with the chip ID of the format in effect
+  in the cycle of its decision.
+* Chip ID turned off. When a format change of ours begins whose new format
+  has chip ID disabled and whose old one has it enabled, the deal closes at
+  once. From then no neighbor block is forwarded, and the filter and the
+  data state table decide its drop, its count and any cut. Before it sends
+  the markers, the distributor goes on dealing neighbor blocks in the old
+  format until every input's FIFO is empty and no input owes a cut (the
+  chip-ID-off drain). Our own blocks and read-back
+  blocks wait as for any format change. No neighbor block is dealt in a deal
+  without chip ID, so a cut owed later is written into the FIFO and waits
+  there until a deal with chip ID.
+* Chip ID turned on. The deal opens in the first cycle of the new deal,
+  after its markers. No block decided before that cycle is forwarded, so a
+  neighbor stream in flight is dropped to its end.
+
+The cycle in which the deal closes or opens is not seen at the ports, so a
+neighbor block decided near it may be forwarded or dropped. Either outcome
+follows the rules above.
+
+Deal. A neighbor cannot be held and our own path can, so the distributor
+deals a neighbor block ahead of our read-back and data blocks.
+
+* The inputs with a block waiting in their FIFO are served round robin. The
+  distributor deals the first such input from its pointer, and the pointer
+  then moves to the input after the one dealt. Reset sets the pointer to
+  input 0.
+* Own share. The distributor counts the neighbor blocks dealt since our last
+  block, up to 3. Reset and every read-back or data block of ours dealt clear
+  the count. When it is 3 and a block of ours waits (a data block, or a
+  read-back block that the service period lets go), ours is dealt. While ours
+  wait, at most three neighbor blocks are therefore dealt in a row, and the
+  fourth dealt block is ours. Our format markers, test-start blocks and
+  pattern blocks do not touch the count, which is kept across a format
+  change and a link test.
+* The read-back service period counts our own data blocks only.
+* One block is dealt per cycle, as before. Neighbor blocks and cuts are part
+  of the dealt sequence, so a receiver rebuilds it from the lanes in the
+  same way.
+* Our format change, our link test and our lane-count change stop the deal
+  for neighbor blocks as for ours. Apart from the chip-ID-off drain, the
+  neighbor blocks go out in the new deal, after the markers. A long stop (a
+  link test, a stalled serializer) can fill the FIFOs, and their streams are
+  then cut as above.
+* Blocks of one input, with its cuts, leave in their order of arrival, and
+  our own blocks keep their order. No other order between the sources is
+  promised.
+
+Receiver. A receiver rebuilds the dealt sequence as before and splits it by
+chip. It files a data block under the chip ID in bits 62:61, ours included,
+and a forwarded read-back block or format marker under the input that its
+type names. A stream cut of input n discards the open stream of the chip on
+that input, which is every block of that chip since its latest stream start.
+Our own format markers and link tests do not end a neighbor's stream. The
+receiver learns the chip ID on each input from the configuration or from the
+neighbor's forwarded format markers.
+
+Capacity. Each lane takes one block every four cycles, so L lanes deal L/4
+blocks per cycle. While our own blocks wait, neighbors get three quarters of
+that, 3L/16 blocks per cycle shared by the inputs, and when our blocks do
+not wait they may take all L/4. A full-rate neighbor sends a non-idle block every four
+cycles, 1/4 block per cycle. The rates below are forwarded without a cut with
+serializers that take a block every four cycles, and the FIFO of eight
+absorbs the jitter of the arrivals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lanes
+     - blocks dealt per cycle
+     - neighbor blocks per cycle while ours wait
+     - full-rate neighbors while ours wait
+     - neighbor blocks per cycle while ours do not wait
+     - full-rate neighbors while ours do not wait
+   * - 1
+     - 1/4
+     - 3/16
+     - none
+     - 1/4
+     - 1
+   * - 2
+     - 1/2
+     - 3/8
+     - 1
+     - 1/2
+     - 2
+   * - 4
+     - 1
+     - 3/4
+     - 3
+     - 1
+     - 3
+
+Above these rates the FIFOs fill and neighbor streams are cut and counted,
+while our own share keeps our blocks moving, so our streams end, a
+``LANES`` write takes effect and reads are answered. A module that
+aggregates three busy neighbors therefore runs our chip on four lanes. Our
+own data then waits, and triggers are refused at 64 in flight as at any
+time, so nothing of ours is lost.
+
+Latency. On an idle chip (nothing of ours waiting, empty framers, lanes
+ready), a neighbor block on the port in cycle t is presented on a lane in
+the cycle below.
+
+LATENCY: to be filled from the design
+
+Power. Each input has two clock branches. The port branch (the port
+register and the input's state) runs while bit n of ``AGG_CTRL`` is set,
+while the input is active and while a cut is owed. The FIFO branch runs while
+the FIFO holds a block, while the port register holds a block other than
+idle and while a cut is owed, so an idle block never wakes it. With every
+bit of ``AGG_CTRL`` clear and the FIFOs empty the six branches are off,
+whatever the ports carry.
+
+Registers. ``AGG_CTRL`` holds one enable per input and is triplicated and
+voted like the other configuration registers. ``AGG_FORWARDED[n]``,
+``AGG_DROPPED[n]`` and ``AGG_ERRORS[n]`` are counters. The register map is
+under "Registers".
+
 Stream format
 -------------
 
@@ -925,8 +1251,8 @@ is compared with the legal range, and a value outside it stores the nearest
 legal value (0x0101 written to EVENTS_PER_STREAM stores 16, any value
 above 2 written to LANES stores 2, 0 and 0xFFFF written to SELF_TRIG_DELAY
 store 4 and 1023, and 0 or 1 written to SELF_TRIG_DEAD stores 2). Bits
-outside the fields of FORMAT, POWER, LINK_TEST, HIST_CTRL and SELF_TRIG are
-ignored, and every 3-bit pattern code is legal. Read-back shows the stored
+outside the fields of FORMAT, POWER, LINK_TEST, HIST_CTRL, SELF_TRIG and
+AGG_CTRL are ignored, and every 3-bit pattern code is legal. Read-back shows the stored
 value, and for TIMESTAMP the count. Reads of an unmapped
 address return 0. Writes to an unmapped or read-only address are
 ignored. Counters are 16 bits, saturate at ``16'hFFFF`` and are cleared by a
@@ -1112,6 +1438,33 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
      - [15:0] the timestamp counter. A write loads it, a read returns the
        count
      - 0
+   * - 0x24
+     - AGG_CTRL
+     - RW
+     - [2:0] ENABLE, bit n enables aggregation input n
+     - 0x0000
+   * - 0x28 + n
+     - AGG_FORWARDED[n]
+     - counter
+     - blocks of input n forwarded into its FIFO: data blocks, read-back
+       blocks and format markers, not stream cuts
+     - 0
+   * - 0x2C + n
+     - AGG_DROPPED[n]
+     - counter
+     - blocks of input n dropped after the start rule: every stream start
+       not forwarded (no room, deal closed or our chip ID), data blocks
+       without NS dropped while forwarding or dropping, and read-back
+       blocks and format markers not forwarded. Idle, test-start and
+       pattern blocks, data ignored while waiting, stream starts ignored by
+       a cleared enable and blocks of an unknown type are not counted
+     - 0
+   * - 0x30 + n
+     - AGG_ERRORS[n]
+     - counter
+     - control blocks of input n of an unknown type (``8'h00``, ``8'h05`` to
+       ``8'hFF``), and stream starts dropped because they carry our chip ID
+     - 0
 
 Timing of register access:
 
@@ -1144,6 +1497,8 @@ Timing of register access:
 * SELF_TRIG, SELF_TRIG_DELAY and SELF_TRIG_DEAD are acted on from the first
   cycle in which the register holds the written value, and every write of
   them clears the self-trigger unit, as given under "Self-triggered mode".
+* AGG_CTRL is acted on from the first cycle in which the register holds the
+  written value, as given under "Aggregation input".
 * A TIMESTAMP write whose last symbol is in cycle s loads the counter at the
   same edge as any other write, so the counter holds the written value V in
   cycle s + 2 and V + k in cycle s + 2 + k. A TIMESTAMP read whose last
@@ -1227,7 +1582,10 @@ strobe in the cycle of ``o_mat_clear``.
 Triggers accepted after the clear are read out normally. A clear does not
 touch the read-back queue, so every read decoded before it still gets its
 read-back block. The columns that a clear drops are not counted in
-``COL_TIMEOUTS`` or ``COL_ERRORS``.
+``COL_TIMEOUTS`` or ``COL_ERRORS``. A clear does not touch the aggregation
+path either. The inputs, their FIFOs and owed cuts, and the neighbor blocks
+waiting for the deal are kept, and neighbor blocks go on being forwarded and
+dealt while the clear's events leave.
 
 Reset
 -----
@@ -1254,6 +1612,15 @@ and no dead time, its tag counter is 0, and ``SELF_TRIG.ENABLE`` is clear, so
 no pulse is acted on until software sets it. The timestamp counter holds 0
 during reset and in the first cycle after it, and counts on from there, so
 its value k cycles after that first cycle is k modulo 65,536.
+
+Reset also empties the FIFOs and the port registers of the aggregation
+inputs. The blocks they held are lost and not counted. Every input is
+inactive, owes no cut and is waiting for a marker, and ``AGG_CTRL`` is clear,
+so no block on the aggregation ports is taken during reset or after it until
+software sets a bit, and each input then waits for the start rule. The deal's
+pointer is at input 0 and the count of the own share at 0. The input cannot
+see a neighbor's reset, so a neighbor stream that stops at the neighbor's
+reset is forwarded up to where it stops, without a stream cut.
 
 Where requests meet
 -------------------
@@ -1434,3 +1801,55 @@ Where requests meet
        Every lane that was active sends a format marker with the new bit 7
        before that stream, and the streams already admitted keep the old
        setting
+   * - block on an aggregation input in the first cycle in which
+       ``AGG_CTRL`` holds its bit set, or in the cycle before
+     - the block of the first cycle is taken and decided under the start
+       rule, and the one before is ignored and not counted
+   * - ``AGG_CTRL`` bit cleared while the input forwards a stream
+     - the stream is forwarded to its end (or to a cut, if the FIFO fills),
+       and the next stream start, like every stream start on the port from
+       the cycle before the bit is held clear, is ignored and not counted
+   * - ``AGG_CTRL`` bit cleared while the input owes a cut
+     - the input stays active until the cut is written
+   * - ``AGG_CTRL`` bit cleared and set again before the input became
+       inactive
+     - nothing changes, and the start rule does not apply again
+   * - owed cut and a decided block in one cycle
+     - the cut is written first, and the block only if the room at the start
+       of the cycle holds both
+   * - FIFO write and a block dealt from the same FIFO in one cycle
+     - the deal does not make room for the write
+   * - neighbor blocks of several inputs waiting
+     - dealt round robin over the inputs with a block waiting
+   * - neighbor block and a block of ours (data or a read-back block due)
+       waiting
+     - the neighbor block, unless three neighbor blocks have been dealt since
+       our last block, in which case ours
+   * - our read-back and data blocks waiting with neighbor blocks
+     - one read-back block per SERVICE_PERIOD of our own data blocks, and
+       the own share as above
+   * - format change of ours that keeps chip ID enabled, with neighbor
+       blocks waiting
+     - they are dealt in the new deal after the markers, and the inputs
+       keep forwarding into their FIFOs
+   * - format change of ours that turns chip ID off, with neighbor blocks
+       waiting or cuts owed
+     - they are dealt in the old format before the markers, and no
+       neighbor block decided from the start of the drain is forwarded
+   * - format change of ours that turns chip ID on
+     - neighbor blocks are forwarded from the first cycle of the new deal,
+       after its markers
+   * - neighbor block decided near the cycle in which the deal closes or
+       opens
+     - forwarded or dropped, either way by the rules of "Aggregation input"
+   * - link test or lane-count change of ours with neighbor blocks waiting
+     - they wait behind the stopped deal and go out after the markers.
+       Blocks that find a FIFO full are dropped and their streams cut
+   * - neighbor link test while the input waits for the start rule
+     - the test-start and pattern blocks are dropped and not counted, and
+       the marker that ends the test meets the rule
+   * - neighbor stream start carrying our chip ID
+     - dropped with its stream, counted in ``AGG_DROPPED`` and
+       ``AGG_ERRORS``
+   * - clear with neighbor blocks waiting
+     - the clear does not touch them, as given under "Clear"

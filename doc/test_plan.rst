@@ -175,6 +175,12 @@ Features and tests
    * - Self-triggered mode, timestamps and their meetings
      - the tests under "Self-triggered mode" below
      - ``st_cases_cg``, ``register_access_cg``, ``register_clamps_cg``
+   * - Aggregation input: filter, start rule, data states, stream cuts,
+       enable changes, the deal and the own share, changes of our format,
+       reset, clear and power
+     - the tests under "Aggregation input" below
+     - ``agg_cases_cg``, ``register_access_cg``, ``register_clamps_cg``,
+       ``counters_cg``
 
 The measured targets are checked by the tests below and reported in the
 README. They are not cover points.
@@ -956,11 +962,11 @@ Registers and read-back
      - bins
      - sampled
    * - ``register_access_cg.read``
-     - each of the 32 mapped addresses, unmapped (0x0A, 0x0F, 0x1B, 0x1E
-       and 0x24 up)
+     - each of the 42 mapped addresses, unmapped (0x0A, 0x0F, 0x1B, 0x1E,
+       0x25 to 0x27, 0x2B, 0x2F and 0x33 up)
      - every decoded read
    * - ``register_access_cg.written``
-     - each of the 17 configuration registers and 10 counters, read-only,
+     - each of the 18 configuration registers and 19 counters, read-only,
        the histogram's read-only ``HIST_DATA`` and ``HIST_STATUS``,
        unmapped
      - every decoded write
@@ -969,10 +975,11 @@ Registers and read-back
        EVENTS_PER_STREAM 0, above 16 and above its 5-bit field, COL_TIMEOUT
        below 4, EOC_WATERMARK above 512, SERVICE_PERIOD 0, HIST_FIRST above
        8960, HIST_ADDR above 4095, SELF_TRIG_DELAY below 4 and above 1023,
-       SELF_TRIG_DEAD below 2 and above 255
+       SELF_TRIG_DEAD below 2 and above 255, AGG_CTRL with bits outside its
+       field
      - every write that stores a value other than the one written
    * - ``counters_cg.counted``
-     - each of the 10 counters read above zero
+     - each of the 19 counters read above zero
      - every read-back block
    * - ``counters_cg.saturated``
      - a counter read as 0xFFFF
@@ -1604,6 +1611,201 @@ cover point. Every cover is reached.
        68)
    * - write of the timestamp counter and an upset of one copy in one cycle
      - ``c_upset_in_load`` (``timestamp/cover``)
+
+Aggregation input
+-----------------
+
+The testbench models up to three neighbors. Each neighbor runs the C encoder
+on its own workload from the matrix model's cluster generator, with its own
+chip ID, format, format changes, read-back blocks and link tests, and sends
+its blocks on one lane at the lane rate, with idle blocks between them and
+optional gaps. A full-rate neighbor sends a block other than idle every four
+cycles. The C decoder's receiver splits the dealt sequence of our lanes by
+chip ID and by the forwarded types, discards a chip's open stream at its
+stream cut, and rebuilds every event of every chip. Unless a test says
+otherwise, every chip runs with chip ID enabled and a chip ID of its own,
+and every test sends one trigger of ours after it enables chip ID, so that
+the deal opens.
+
+The scoreboard follows each input with the C model of the input, stepped
+with the blocks on the port and the ``AGG_CTRL`` value held in each cycle.
+The room in the FIFO and the cycle in which the deal opens or closes are not
+seen at the ports. Where they decide an outcome, the scoreboard takes the
+outcome from the lanes and checks that the rules allow it: a stream leaves
+whole, as a prefix followed by its cut, or not at all, a cut comes only after
+a forwarded prefix, and no block of an input leaves out of order or twice.
+At the end of every test it reads ``AGG_FORWARDED``, ``AGG_DROPPED`` and
+``AGG_ERRORS`` of every input and compares them with the counts that the
+rules give for what the lanes carried, so every missing block is accounted
+for. A test whose neighbor load stays within the specification's capacity
+table for its lane count fails on any cut or drop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - test
+     - stimulus
+     - expected at the ports
+   * - ``top_agg_one_neighbor``
+     - one neighbor at 1e-3 on input 0, our chip at 1e-4, neighbor reads,
+       format changes and a PRBS7 link test, and control blocks of types
+       ``8'h00``, ``8'h05``, ``8'h92`` and ``8'hFF`` sent by the neighbor,
+       at one, two and four lanes in plain and binary-tree mode
+     - every neighbor block other than idle, test and pattern blocks
+       forwarded in order with its forwarded type, no cut, every event of
+       both chips whole, ``AGG_ERRORS`` equal to the control blocks of
+       unknown type and ``AGG_DROPPED`` zero
+   * - ``top_agg_two_neighbors``
+     - neighbors on inputs 0 and 2 at 1e-3, our chip at 1e-4, at one, two and
+       four lanes in plain and binary-tree mode. One neighbor sends a few
+       streams with our chip ID
+     - as ``top_agg_one_neighbor``, and every stream with our chip ID
+       dropped whole and counted once in ``AGG_ERRORS`` and block by block
+       in ``AGG_DROPPED``
+   * - ``top_agg_three_neighbors``
+     - neighbors on all three inputs, each with its own format changes and
+       reads, at one, two and four lanes in plain and binary-tree mode
+     - as ``top_agg_one_neighbor`` for every input, and the neighbor blocks
+       dealt round robin over the inputs with a block waiting
+   * - ``top_agg_full_rate_1e3``
+     - three full-rate neighbors on four lanes, our chip at 1e-3 with
+       triggers at the rate of ``top_utilization``
+     - no cut and ``AGG_DROPPED`` zero on every input, every accepted event
+       of ours whole and in order, our refused triggers counted in
+       ``TRIG_REFUSED``
+   * - ``top_agg_cut_readback``
+     - one lane held until the FIFO of input 0 is full in the middle of a
+       neighbor stream of 20 blocks, with a neighbor read-back block inside
+       the dropped part, then the rest of the stream and a second stream.
+       Then input 1 enabled during a neighbor stream, followed by a read-back
+       block and the stream's tail
+     - the first stream as a prefix, its cut and nothing of its tail, the
+       read-back block forwarded or dropped by the room, the second stream
+       whole, and the receiver discards the cut stream whole. On input 1
+       nothing of the tail is forwarded and nothing of it is counted
+   * - ``top_agg_cut_boundary``
+     - a neighbor stream P that ends exactly on a block boundary, then
+       stream Q whose first block finds the FIFO full behind a held lane,
+       then stream R, and the same with the FIFO full at the second block
+       of Q
+     - P decoded whole, Q dropped whole with no cut and counted block by
+       block, R whole. In the second case Q leaves as its first block and a
+       cut ahead of R
+   * - ``top_agg_enable_clear_mid``
+     - ``AGG_CTRL`` bit cleared while a neighbor stream is in flight, with
+       the write placed so that the next stream start is on the port in E -
+       2, E - 1 and E. Then cleared while the input waits for a stream
+       start, and cleared and set again in mid-stream
+     - the stream in flight whole. A stream start on the port in E - 2 is
+       forwarded with its stream whole, and the stream start after that is
+       ignored. One in E - 1 or E is ignored. No block of the input follows
+       the ignored stream start, nothing counts it, and both branches of the
+       input are off once its FIFO is empty. Cleared and set again, the
+       input goes on without the start rule
+   * - ``top_agg_chipid_off``
+     - two neighbors, two lanes held so that the FIFOs hold blocks and a
+       stream is in flight, a ``FORMAT`` write that turns chip ID off and a
+       trigger, the lanes released, then chip ID turned on again with a
+       trigger
+     - every neighbor block before our markers decodable in the old format,
+       no neighbor block in the deal without chip ID, the neighbor blocks
+       sent meanwhile dropped and counted, forwarding again from the first
+       stream start after the deal with chip ID opens, behind any cut that
+       waited
+   * - ``top_agg_enable_during_test``
+     - a neighbor runs a clock-pattern test and a PRBS7 test, and input 0
+       is enabled during each. Then a neighbor test inside a forwarded
+       stream
+     - no pattern block forwarded, the marker that ends the test forwarded
+       and counted, data from the next stream start. The stream that the
+       test interrupts goes on after it, whole
+   * - ``top_agg_reset_during_test``
+     - our reset of 1 and of 6 cycles during a neighbor PRBS31 test, then
+       sync, ``FORMAT`` with chip ID and a trigger, ``AGG_CTRL`` set and a
+       read of any register
+     - no pattern block forwarded, forwarding from the first read-back block
+       or marker after the enable, and data from the next stream start
+   * - ``top_agg_share_one_lane``
+     - two full-rate neighbors on one lane with a backlog of ours, a
+       ``LANES`` write to four lanes and a read during it
+     - cuts counted and every cut stream discarded, at least one block of
+       ours in every four dealt blocks while ours wait, our stream ends, the
+       ``LANES`` write takes effect and the read is answered
+   * - ``top_agg_latency_idle``
+     - on an idle chip at one and four lanes, a one-block neighbor stream
+       and a read-back block on each input, at each phase of the serializer
+     - each presented on a lane within the latency that the specification
+       gives
+   * - ``top_agg_reset_mid``
+     - resets of 1 and 5 cycles with full FIFOs, cuts owed and blocks on
+       the ports in the last reset cycle and the first cycle after it, then
+       chip ID enabled with a trigger and the inputs enabled again
+     - no block from before the reset on a lane, ``AGG_CTRL`` and the nine
+       counters read 0, and every input waits for the start rule
+   * - ``top_agg_clear_mid``
+     - a clear with neighbor blocks in every FIFO, a cut owed and streams
+       in flight, at one and four lanes
+     - our events cut by the clear as usual, every neighbor block forwarded
+       and dealt as without the clear, and the counters unchanged by it
+   * - ``top_agg_reset_first_cycle``
+     - blocks on every input port in the first cycle after reset, then sync
+       and an ``AGG_CTRL`` write as early as possible, with a read-back
+       block on the port in the first cycle E that the register holds it
+       and a stream start in E - 1
+     - the blocks before E ignored and not counted. The read-back block of E
+       meets the start rule and is dropped and counted in ``AGG_DROPPED``,
+       because the reset format has chip ID disabled. After chip ID is
+       enabled with a trigger, the data of that input is forwarded from the
+       next stream start
+   * - ``top_agg_power``
+     - gating on, the window of ``top_power_low_occ`` with every enable
+       clear and all three ports busy, then with one input enabled and its
+       neighbor at 1e-6 sending mostly idle blocks
+     - the six branches off with every enable clear, the FIFO branch on only
+       around blocks other than idle, and the clock-enabled fraction at 1e-6
+       within the 15 % target with every enable clear
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - point
+     - bins
+     - tests
+   * - ``agg_cases_cg.kind`` filter
+     - an idle block dropped, a data block, a read-back block and a format
+       marker forwarded, a neighbor test-start block, a pattern block
+       dropped, a control block of unknown type counted
+     - ``top_agg_one_neighbor``, ``top_agg_enable_during_test``
+   * - ``agg_cases_cg.kind`` drops
+     - a block dropped on a full FIFO, dropped with the deal closed by chip
+       ID off, a stream start dropped for our chip ID, and a data block
+       dropped to the next stream start
+     - ``top_agg_cut_readback``, ``top_agg_cut_boundary``,
+       ``top_agg_chipid_off``, ``top_agg_two_neighbors``
+   * - ``agg_cases_cg.kind.cut``
+     - a stream cut on a lane
+     - ``top_agg_cut_readback``, ``top_agg_share_one_lane``
+   * - ``agg_cases_cg.kind.own_share``
+     - a block of ours dealt right after three neighbor blocks in a row
+       while ours wait
+     - ``top_agg_share_one_lane``, ``top_agg_full_rate_1e3``
+   * - ``agg_cases_cg.kind.chipid_off_drain``
+     - a neighbor block dealt between our last block of a format with chip ID
+       and the markers of a change that turns it off
+     - ``top_agg_chipid_off``
+
+For ``agg_cases_cg`` the filter bins are sampled for every block that a
+neighbor model sends on an active input. A block is forwarded when the
+receiver finds it on our lanes. A missing block is filed under our chip ID
+when it is a stream start with the chip ID of the format in effect, under
+chip ID off when that format has chip ID disabled or its chip-ID-off change
+has begun (our last block of the old format has been dealt), under the next
+stream start when an earlier block of the same stream is missing, and under
+a full FIFO otherwise. The format in effect is that of the last marker taken
+on lane 0. Ours wait while our chip has a backlog and one of our blocks has
+already been dealt in the stream being dealt.
 
 Points reached last
 -------------------
