@@ -1,4 +1,4 @@
-// Lane distributor: deals data and read-back blocks over the active lanes and runs link tests.
+// Lane distributor: deals our own and neighbor blocks over the active lanes and runs link tests.
 module sby_lane_distributor
   import sby_pkg::*;
 (
@@ -17,6 +17,14 @@ module sby_lane_distributor
     input  logic                                         i_rb_valid,
     input  sby_readback_t                                i_rb,
     output logic                                         o_rb_full,
+    // NEIGHBOR BLOCKS
+    input  logic          [    NUM_AGG-1:0]              i_agg_valid,
+    input  logic          [    NUM_AGG-1:0][BLOCK_W-1:0] i_agg_data,
+    input  logic          [    NUM_AGG-1:0]              i_agg_ctrl,
+    output logic          [    NUM_AGG-1:0]              o_agg_pop,
+    input  logic          [    NUM_AGG-1:0]              i_agg_cut_owed,
+    output logic                                         o_agg_take,
+    output logic          [   CHIPID_W-1:0]              o_agg_chip_id,
     // FRAMERS
     output logic          [  NUM_LANES-1:0]              o_fr_valid,
     output logic          [  NUM_LANES-1:0][BLOCK_W-1:0] o_fr_data,
@@ -43,6 +51,12 @@ module sby_lane_distributor
     RST_FORMAT[FORMAT_TIMESTAMP_BIT], RST_LANES[LANE_CODE_W-1:0], RST_FORMAT[FORMAT_LOW_W-1:0]
   });
   localparam logic [NUM_LANES-1:0] RESET_PD = ~NUM_LANES'(1);
+  localparam int unsigned SHARE_W = 2;
+  localparam logic [SHARE_W-1:0] SHARE_MAX = 2'd3;  // neighbor blocks in a row while ours wait
+
+  function automatic logic [AGG_W-1:0] agg_after(input logic [AGG_W-1:0] index);
+    agg_after = (index == AGG_W'(NUM_AGG - 1)) ? '0 : index + AGG_W'(1);
+  endfunction
 
   function automatic logic [NUM_LANES-1:0] lane_mask(input logic [LANE_CODE_W-1:0] code);
     case (code)
@@ -78,6 +92,15 @@ module sby_lane_distributor
   logic [NUM_LANES-1:0] test_lanes_nxt;
   logic [NUM_LANES-1:0] start_r;  // test-start blocks owed
   logic [NUM_LANES-1:0] start_nxt;
+
+  logic drain_r;  // chip ID turned off, neighbor blocks dealt before the markers
+  logic drain_nxt;
+  logic take_r;
+  logic take_nxt;
+  logic [AGG_W-1:0] agg_next_r;  // first input of the round robin
+  logic [AGG_W-1:0] agg_next_nxt;
+  logic [SHARE_W-1:0] share_r;  // neighbor blocks dealt since our last block
+  logic [SHARE_W-1:0] share_nxt;
 
   sby_readback_t [READBACK_DEPTH-1:0] rb_mem_r;
   sby_readback_t [READBACK_DEPTH-1:0] rb_mem_nxt;
@@ -127,6 +150,17 @@ module sby_lane_distributor
   logic rb_due;
   logic rb_pick;
   logic fmt_differs;
+  logic chip_off;
+  logic own_change;
+  logic drain_start;
+  logic agg_busy;
+  logic own_rb;
+  logic own_data;
+  logic own_waiting;
+  logic agg_open;
+  logic agg_go;
+  logic [AGG_W-1:0] agg_pick;
+  logic send_agg;
   logic send_rb;
   logic send_data;
   logic deal;
@@ -146,14 +180,51 @@ module sby_lane_distributor
   assign rb_pick      = rb_due || !i_valid;
   assign fmt_differs  = i_valid && i_block.first && (i_block.fmt != fmt_r);
 
-  assign send_rb      = dealing && rb_waiting && rb_pick && lane_free;
-  assign send_data    = dealing && i_valid && !rb_due && !fmt_differs && lane_free;
-  assign deal         = send_rb || send_data;
-  assign start_change = dealing && i_valid && !rb_due && fmt_differs;
+  // Format change
+  // When our next stream turns chip ID off, the change first drains the
+  // neighbor FIFOs and owed cuts in the old format. The drain ends in the
+  // first dealing cycle after its start in which no input shows a block or
+  // owes a cut, and the markers follow as for any change.
+  assign chip_off     = fmt_r.chipid_en && !i_block.fmt.chipid_en;
+  assign own_change   = dealing && !drain_r && i_valid && !rb_due && fmt_differs;
+  assign drain_start  = own_change && chip_off;
+  assign agg_busy     = (i_agg_valid != '0) || (i_agg_cut_owed != '0);
+  assign start_change = (own_change && !chip_off) || (dealing && drain_r && !agg_busy);
 
-  assign o_ready      = dealing && !rb_due && !fmt_differs && lane_free;
-  assign o_rb_full    = (rb_count_r == RB_COUNT_W'(READBACK_DEPTH));
-  assign rb_push      = i_rb_valid && !o_rb_full;
+  // Own blocks
+  assign own_rb       = !drain_r && rb_waiting && rb_pick;
+  assign own_data     = !drain_r && i_valid && !rb_due && !fmt_differs;
+  assign own_waiting  = own_rb || own_data;
+
+  // Neighbor blocks
+  // A neighbor block goes ahead of ours unless SHARE_MAX of them went since
+  // our last block and one of ours waits. The choice does not look at the
+  // lane, so a busy framer holds back every source alike.
+  assign agg_open     = dealing && fmt_r.chipid_en && !start_change;
+  assign agg_go       = agg_open && (i_agg_valid != '0) && !(own_waiting && (share_r == SHARE_MAX));
+
+  // First input with a block from the pointer on
+  always_comb begin
+    logic [AGG_W-1:0] index;
+    agg_pick = agg_next_r;
+    index    = agg_next_r;
+    for (int step = 0; step < NUM_AGG; step++) begin
+      if (i_agg_valid[index] && !i_agg_valid[agg_pick]) begin
+        agg_pick = index;
+      end
+      index = agg_after(index);
+    end
+  end
+
+  assign send_agg  = agg_go && lane_free;
+  assign send_rb   = dealing && own_rb && !agg_go && lane_free;
+  assign send_data = dealing && own_data && !agg_go && lane_free;
+  assign deal      = send_agg || send_rb || send_data;
+
+  assign o_ready   = dealing && !drain_r && !rb_due && !fmt_differs && !agg_go && lane_free;
+  assign o_agg_pop = send_agg ? (NUM_AGG'(1) << agg_pick) : '0;
+  assign o_rb_full = (rb_count_r == RB_COUNT_W'(READBACK_DEPTH));
+  assign rb_push   = i_rb_valid && !o_rb_full;
 
   // FRAMER PUSHES
   // A push is raised only toward a framer that shows ready in the same cycle,
@@ -179,14 +250,19 @@ module sby_lane_distributor
   always_comb begin
     if (change_r) begin
       out_data = {CTRL_FORMAT, MARKER_PAD_W'(0), new_fmt_r};
+      out_ctrl = 1'b1;
+    end else if (agg_go) begin
+      out_data = i_agg_data[agg_pick];
+      out_ctrl = i_agg_ctrl[agg_pick];
     end else if (rb_waiting && rb_pick) begin
       out_data = {CTRL_READBACK, rb_head.addr, rb_head.data, RB_PAD_W'(0), rb_head.hist_sel};
+      out_ctrl = 1'b1;
     end else begin
       out_data = i_block.data;
+      out_ctrl = 1'b0;
     end
   end
 
-  assign out_ctrl    = change_r || (rb_waiting && rb_pick);
   assign start_block = {CTRL_TEST_START, START_PAD_W'(0), code_r, word_r};
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
@@ -235,6 +311,9 @@ module sby_lane_distributor
     word_nxt       = word_r;
     test_lanes_nxt = test_lanes_r;
     start_nxt      = start_r & ~start_push;
+    drain_nxt      = drain_r;
+    agg_next_nxt   = agg_next_r;
+    share_nxt      = share_r;
 
     // Markers
     // A lane that still owes a marker of an earlier test when another test
@@ -246,9 +325,13 @@ module sby_lane_distributor
     end
 
     // Format change
+    if (drain_start) begin
+      drain_nxt = 1'b1;
+    end
     if (start_change) begin
       new_fmt_nxt = i_block.fmt;
       change_nxt  = 1'b1;
+      drain_nxt   = 1'b0;
     end
     if (commit) begin
       fmt_nxt    = new_fmt_r;
@@ -277,6 +360,16 @@ module sby_lane_distributor
     // Deal position
     if (deal) begin
       lane_nxt = (lane_inc == lane_count) ? '0 : lane_inc[LANE_W-1:0];
+    end
+
+    // Round robin and own share
+    if (send_agg) begin
+      agg_next_nxt = agg_after(agg_pick);
+    end
+    if (send_rb || send_data) begin
+      share_nxt = '0;
+    end else if (send_agg && (share_r != SHARE_MAX)) begin
+      share_nxt = share_r + SHARE_W'(1);
     end
 
     // Service period
@@ -310,6 +403,13 @@ module sby_lane_distributor
   assign pd_nxt = ~powered & (pd_r | i_fr_empty);
   assign o_lane_pd = i_rst_n ? pd_r : RESET_PD;
 
+  // NEIGHBOR TAKE
+  // The inputs forward while the deal in effect has chip ID and no change
+  // that turns it off is under way, from its drain to its commit.
+  assign take_nxt = fmt_nxt.chipid_en && !drain_nxt && !(change_nxt && !new_fmt_nxt.chipid_en);
+  assign o_agg_take = take_r;
+  assign o_agg_chip_id = fmt_r.chip_id;
+
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -326,6 +426,10 @@ module sby_lane_distributor
       code_r       <= LINK_OFF;
       test_lanes_r <= '0;
       start_r      <= '0;
+      drain_r      <= 1'b0;
+      take_r       <= RESET_FMT.chipid_en;
+      agg_next_r   <= '0;
+      share_r      <= '0;
     end else begin
       fmt_r        <= fmt_nxt;
       new_fmt_r    <= new_fmt_nxt;
@@ -340,6 +444,10 @@ module sby_lane_distributor
       code_r       <= code_nxt;
       test_lanes_r <= test_lanes_nxt;
       start_r      <= start_nxt;
+      drain_r      <= drain_nxt;
+      take_r       <= take_nxt;
+      agg_next_r   <= agg_next_nxt;
+      share_r      <= share_nxt;
     end
   end
 
@@ -355,7 +463,7 @@ module sby_lane_distributor
   // Every push changes state, and every start, change or stop shows as a
   // difference between LINK_TEST and the registered copy.
   assign o_clk_req = i_valid || i_rb_valid || rb_waiting || change_r || (o_fr_valid != '0)
-      || link_differs || (pd_nxt != pd_r);
+      || link_differs || (pd_nxt != pd_r) || agg_busy;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -382,7 +490,7 @@ module sby_lane_distributor
   // from own state alone while i_valid is low.
   a_ready_without_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_valid |-> (o_ready == (dealing && !rb_due && lane_free)));
+    !i_valid |-> (o_ready == (dealing && !rb_due && !agg_go && lane_free)));
   a_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fr_valid & ~i_fr_ready) == '0);
   a_deal_one_lane :
@@ -445,7 +553,37 @@ module sby_lane_distributor
       && (pd_nxt == pd_r) && (rb_wr_nxt == rb_wr_r) && (rb_rd_nxt == rb_rd_r)
       && (rb_count_nxt == rb_count_r) && (rb_mem_nxt === rb_mem_r)
       && (marker_fmt_nxt === marker_fmt_r) && (code_nxt == code_r) && (word_nxt === word_r)
-      && (test_lanes_nxt == test_lanes_r) && (start_nxt == start_r));
+      && (test_lanes_nxt == test_lanes_r) && (start_nxt == start_r) && (drain_nxt == drain_r)
+      && (take_nxt == take_r) && (agg_next_nxt == agg_next_r) && (share_nxt == share_r));
+  a_agg_pop_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_agg_pop & ~i_agg_valid) == '0);
+  a_agg_pop_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_agg_pop));
+  a_agg_with_chip_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_agg |-> fmt_r.chipid_en && !change_r && !start_change);
+  a_agg_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (own_waiting && (share_r == SHARE_MAX)) |-> !send_agg);
+  a_own_after_agg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (send_rb || send_data) |-> !agg_go);
+  a_drain_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (drain_r && start_change) |-> !agg_busy && !o_agg_take);
+  a_drain_own_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_r |-> i_valid && !o_ready && !send_rb && !send_data && !o_agg_take);
+  a_take_chip_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_agg_take |-> fmt_r.chipid_en);
+
+  // A FIFO head stays until it is popped, so a refused head is dealt later.
+  for (genvar n = 0; n < NUM_AGG; n++) begin : g_agg_check
+    a_agg_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_agg_valid[n] && !o_agg_pop[n] |=> i_agg_valid[n] && $stable(
+        {i_agg_data[n], i_agg_ctrl[n]}
+    ));
+  end
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_check
     a_stop_marker_format :

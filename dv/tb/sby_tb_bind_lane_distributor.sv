@@ -52,7 +52,15 @@ bind sby_top fv_lane_distributor_check u_lane_distributor_check (
       g_lane[1].u_lane_framer.shown_r,
       g_lane[0].u_lane_framer.shown_r
     }),
+    .i_agg_valid     (u_lane_distributor.i_agg_valid),
+    .i_agg_data      (u_lane_distributor.i_agg_data),
+    .i_agg_ctrl      (u_lane_distributor.i_agg_ctrl),
+    .i_agg_pop       (u_lane_distributor.o_agg_pop),
+    .i_agg_cut_owed  (u_lane_distributor.i_agg_cut_owed),
+    .i_agg_take      (u_lane_distributor.o_agg_take),
+    .i_agg_chip_id   (u_lane_distributor.o_agg_chip_id),
     .i_index_a       ('0),
-    .i_index_b       ('0)
+    .i_index_b       ('0),
+    .i_agg_watch     (1'b0)
 );
 `endif

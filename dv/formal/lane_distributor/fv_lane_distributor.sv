@@ -14,8 +14,13 @@ module fv_lane_distributor
     input sby_block_t                             i_block,  // data replaced by the sequence
     input logic                                   i_rb_valid,
     input logic          [ NUM_LANES-1:0]         i_lane_ready,
+    input logic          [   NUM_AGG-1:0]         i_agg_valid,
+    input logic          [   NUM_AGG-1:0][BLOCK_W-1:0] i_agg_data,
+    input logic          [   NUM_AGG-1:0]         i_agg_ctrl,
+    input logic          [   NUM_AGG-1:0]         i_agg_cut_owed,
     input logic          [     SEQ_W-1:0]         i_index_a,  // held constant, below i_index_b
-    input logic          [     SEQ_W-1:0]         i_index_b   // held constant
+    input logic          [     SEQ_W-1:0]         i_index_b,  // held constant
+    input logic                                   i_agg_watch  // picks the followed neighbor blocks
 );
 
   localparam logic [SEQ_W-1:0] SEQ_MAX = '1;
@@ -36,6 +41,9 @@ module fv_lane_distributor
   logic [NUM_LANES-1:0][BLOCK_W-1:0] lane_data;
   logic [NUM_LANES-1:0] lane_ctrl;
   logic [NUM_LANES-1:0] framer_clk_req;
+  logic [NUM_AGG-1:0] agg_pop;
+  logic agg_take;
+  logic [CHIPID_W-1:0] agg_chip_id;
 
   // DUT
   sby_lane_distributor u_distributor (
@@ -51,6 +59,13 @@ module fv_lane_distributor
       .i_rb_valid      (i_rb_valid),
       .i_rb            (rb),
       .o_rb_full       (rb_full),
+      .i_agg_valid     (i_agg_valid),
+      .i_agg_data      (i_agg_data),
+      .i_agg_ctrl      (i_agg_ctrl),
+      .o_agg_pop       (agg_pop),
+      .i_agg_cut_owed  (i_agg_cut_owed),
+      .o_agg_take      (agg_take),
+      .o_agg_chip_id   (agg_chip_id),
       .o_fr_valid      (fr_valid),
       .o_fr_data       (fr_data),
       .o_fr_ctrl       (fr_ctrl),
@@ -160,8 +175,16 @@ module fv_lane_distributor
       .i_framer_entry  (framer_entry),
       .i_framer_test   (framer_test),
       .i_framer_shown  (framer_shown),
+      .i_agg_valid     (i_agg_valid),
+      .i_agg_data      (i_agg_data),
+      .i_agg_ctrl      (i_agg_ctrl),
+      .i_agg_pop       (agg_pop),
+      .i_agg_cut_owed  (i_agg_cut_owed),
+      .i_agg_take      (agg_take),
+      .i_agg_chip_id   (agg_chip_id),
       .i_index_a       (i_index_a),
-      .i_index_b       (i_index_b)
+      .i_index_b       (i_index_b),
+      .i_agg_watch     (i_agg_watch)
   );
 
   // ASSUMPTIONS

@@ -35,9 +35,18 @@ module fv_lane_distributor_check
     input logic          [NUM_LANES-1:0][1:0][BLOCK_W:0] i_framer_entry,  // data and ctrl, entry 0 is the head
     input logic          [NUM_LANES-1:0]                 i_framer_test,
     input logic          [NUM_LANES-1:0]                 i_framer_shown,
+    // NEIGHBOR SOURCES
+    input logic          [  NUM_AGG-1:0]                 i_agg_valid,
+    input logic          [  NUM_AGG-1:0][  BLOCK_W-1:0]  i_agg_data,
+    input logic          [  NUM_AGG-1:0]                 i_agg_ctrl,
+    input logic          [  NUM_AGG-1:0]                 i_agg_pop,
+    input logic          [  NUM_AGG-1:0]                 i_agg_cut_owed,
+    input logic                                          i_agg_take,
+    input logic          [ CHIPID_W-1:0]                 i_agg_chip_id,
     // TRACKED BLOCKS
     input logic              [SEQ_W-1:0]                 i_index_a,  // formal only, below i_index_b
-    input logic              [SEQ_W-1:0]                 i_index_b  // formal only
+    input logic              [SEQ_W-1:0]                 i_index_b,  // formal only
+    input logic                                          i_agg_watch  // formal only
 );
 
   localparam int unsigned LANE_W = $clog2(NUM_LANES);
@@ -52,6 +61,8 @@ module fv_lane_distributor_check
   localparam int unsigned STOP_BOUND = 1;  // ready cycles from a test stop to the restart
   localparam int unsigned START_BOUND = 1;  // ready cycles from a start or change to its start blocks
   localparam int unsigned WAIT_W = 3;
+  localparam int unsigned SHARE_W = 2;
+  localparam logic [SHARE_W-1:0] SHARE_MAX = 2'd3;  // neighbor blocks in a row while ours wait
   localparam sby_fmt_t RESET_FMT = '{
       ts_en: 1'b0,
       lane_code: LANES_1,
@@ -63,10 +74,13 @@ module fv_lane_distributor_check
   localparam logic [BLOCK_W-1:0] IDLE_BLOCK = {CTRL_IDLE, (BLOCK_W - CTRL_TYPE_W)'(0)};
 
   // Kinds of the blocks that a framer holds
-  localparam logic [1:0] KIND_DATA = 2'd0;
-  localparam logic [1:0] KIND_READBACK = 2'd1;
-  localparam logic [1:0] KIND_MARKER = 2'd2;
-  localparam logic [1:0] KIND_START = 2'd3;
+  localparam int unsigned KIND_W = 3;
+  localparam logic [KIND_W-1:0] KIND_DATA = 3'd0;
+  localparam logic [KIND_W-1:0] KIND_READBACK = 3'd1;
+  localparam logic [KIND_W-1:0] KIND_MARKER = 3'd2;
+  localparam logic [KIND_W-1:0] KIND_START = 3'd3;
+  localparam logic [KIND_W-1:0] KIND_AGG_DATA = 3'd4;  // neighbor data block
+  localparam logic [KIND_W-1:0] KIND_AGG_CTRL = 3'd5;  // forwarded control block or cut
 
   function automatic logic [COUNT_W-1:0] lane_count(input logic [LANE_CODE_W-1:0] code);
     case (code)
@@ -88,13 +102,36 @@ module fv_lane_distributor_check
     start_block = {CTRL_TEST_START, (BLOCK_W - CTRL_TYPE_W - LINK_W)'(0), link};
   endfunction
 
-  function automatic logic entry_kind_ok(input logic [BLOCK_W:0] entry, input logic [1:0] kind);
+  // Types that only our own control blocks carry
+  function automatic logic own_type(input logic [CTRL_TYPE_W-1:0] block_type);
+    own_type = (block_type == CTRL_IDLE) || (block_type == CTRL_READBACK) ||
+        (block_type == CTRL_FORMAT) || (block_type == CTRL_TEST_START);
+  endfunction
+
+  function automatic logic agg_kind(input logic [KIND_W-1:0] kind);
+    agg_kind = (kind == KIND_AGG_DATA) || (kind == KIND_AGG_CTRL);
+  endfunction
+
+  function automatic logic entry_kind_ok(input logic [BLOCK_W:0] entry,
+                                         input logic [KIND_W-1:0] kind);
     case (kind)
-      KIND_DATA: entry_kind_ok = !entry[0];
+      KIND_DATA, KIND_AGG_DATA: entry_kind_ok = !entry[0];
       KIND_READBACK: entry_kind_ok = entry[0] && (entry[BLOCK_W-:CTRL_TYPE_W] == CTRL_READBACK);
       KIND_MARKER: entry_kind_ok = entry[0] && (entry[BLOCK_W-:CTRL_TYPE_W] == CTRL_FORMAT);
-      default: entry_kind_ok = entry[0] && (entry[BLOCK_W-:CTRL_TYPE_W] == CTRL_TEST_START);
+      KIND_START: entry_kind_ok = entry[0] && (entry[BLOCK_W-:CTRL_TYPE_W] == CTRL_TEST_START);
+      default: entry_kind_ok = entry[0] && !own_type(entry[BLOCK_W-:CTRL_TYPE_W]);
     endcase
+  endfunction
+
+  // A neighbor control block is a forwarded read-back block or marker of its
+  // own input, or that input's cut.
+  function automatic logic agg_block_ok(input logic [BLOCK_W-1:0] data, input logic ctrl,
+                                        input logic [AGG_W-1:0] index);
+    logic [CTRL_TYPE_W-1:0] base;
+    base = CTRL_AGG_BASE + CTRL_TYPE_W'(16) * (CTRL_TYPE_W'(index) + CTRL_TYPE_W'(1));
+    agg_block_ok = !ctrl || (data[BLOCK_W-1-:CTRL_TYPE_W] == base + CTRL_READBACK) ||
+        (data[BLOCK_W-1-:CTRL_TYPE_W] == base + CTRL_FORMAT) ||
+        (data == {CTRL_CUT, (BLOCK_W - CTRL_TYPE_W - AGG_W)'(0), index});
   endfunction
 
   // INTERFACE EVENTS
@@ -106,17 +143,33 @@ module fv_lane_distributor_check
   logic [NUM_LANES-1:0] push_rb;
   logic [NUM_LANES-1:0] push_marker;
   logic [NUM_LANES-1:0] push_start;
-  logic [NUM_LANES-1:0][1:0] push_kind;
+  logic [NUM_LANES-1:0] push_agg_ctrl;
+  logic [NUM_LANES-1:0][KIND_W-1:0] push_kind;
   logic [NUM_LANES-1:0] deal_mask;
   logic rb_deal;
   logic data_deal;
   logic deal;
   logic [LANE_W-1:0] deal_lane;
   logic [BLOCK_W-1:0] deal_data;
+  logic deal_ctrl;
+  logic [NUM_AGG-1:0] agg_pop;
+  logic agg_deal;
+  logic [AGG_W-1:0] agg_input;  // input popped
 
   assign accept = i_valid && i_ready;
   assign rb_push = i_rb_valid && !i_rb_full;
   assign push = i_fr_valid & i_fr_ready;
+  assign agg_pop = i_agg_pop & i_agg_valid;
+  assign agg_deal = (agg_pop != '0);
+
+  always_comb begin
+    agg_input = '0;
+    for (int n = 0; n < NUM_AGG; n++) begin
+      if (agg_pop[n]) begin
+        agg_input = AGG_W'(n);
+      end
+    end
+  end
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_push
     assign push_type[l] = i_fr_data[l][BLOCK_W-1-:CTRL_TYPE_W];
@@ -124,15 +177,20 @@ module fv_lane_distributor_check
     assign push_rb[l] = push[l] && i_fr_ctrl[l] && (push_type[l] == CTRL_READBACK);
     assign push_marker[l] = push[l] && i_fr_ctrl[l] && (push_type[l] == CTRL_FORMAT);
     assign push_start[l] = push[l] && i_fr_ctrl[l] && (push_type[l] == CTRL_TEST_START);
-    assign push_kind[l] = !i_fr_ctrl[l] ? KIND_DATA : (push_type[l] == CTRL_READBACK) ?
-        KIND_READBACK : (push_type[l] == CTRL_FORMAT) ? KIND_MARKER : KIND_START;
+    assign push_agg_ctrl[l] = push[l] && i_fr_ctrl[l] && !own_type(push_type[l]);
+    assign push_kind[l] = !i_fr_ctrl[l] ? (agg_deal ? KIND_AGG_DATA : KIND_DATA) :
+        (push_type[l] == CTRL_READBACK) ? KIND_READBACK : (push_type[l] == CTRL_FORMAT) ?
+        KIND_MARKER : (push_type[l] == CTRL_TEST_START) ? KIND_START : KIND_AGG_CTRL;
   end
 
-  assign deal_mask = push_data | push_rb;
+  // One block is dealt per cycle, so a data block pushed in the cycle of a
+  // neighbor pop is the neighbor's.
+  assign deal_mask = push_data | push_rb | push_agg_ctrl;
   assign rb_deal = (push_rb != '0);
-  assign data_deal = (push_data != '0);
+  assign data_deal = (push_data != '0) && !agg_deal;
   assign deal = (deal_mask != '0);
   assign deal_data = i_fr_data[deal_lane];
+  assign deal_ctrl = i_fr_ctrl[deal_lane];
 
   always_comb begin
     deal_lane = '0;
@@ -150,8 +208,8 @@ module fv_lane_distributor_check
   // taken. Otherwise it shows its head, or an idle block when it holds none.
   // Only a taken head is a pop, never a pattern block.
   logic [NUM_LANES-1:0][OCC_W-1:0] occ_r;
-  logic [NUM_LANES-1:0][1:0][1:0] kind_r;  // entry 0 is the head
-  logic [NUM_LANES-1:0][1:0][1:0] kind_nxt;
+  logic [NUM_LANES-1:0][1:0][KIND_W-1:0] kind_r;  // entry 0 is the head
+  logic [NUM_LANES-1:0][1:0][KIND_W-1:0] kind_nxt;
   logic [NUM_LANES-1:0] mode_r;
   logic [NUM_LANES-1:0] held_r;
   logic [NUM_LANES-1:0][BLOCK_W-1:0] held_data_r;
@@ -178,10 +236,11 @@ module fv_lane_distributor_check
 
     always_comb begin
       case (kind_r[l][0])
-        KIND_DATA: head_ok[l] = !i_lane_ctrl[l];
+        KIND_DATA, KIND_AGG_DATA: head_ok[l] = !i_lane_ctrl[l];
         KIND_READBACK: head_ok[l] = i_lane_ctrl[l] && (lane_type == CTRL_READBACK);
         KIND_MARKER: head_ok[l] = i_lane_ctrl[l] && (lane_type == CTRL_FORMAT);
-        default: head_ok[l] = i_lane_ctrl[l] && (lane_type == CTRL_TEST_START);
+        KIND_START: head_ok[l] = i_lane_ctrl[l] && (lane_type == CTRL_TEST_START);
+        default: head_ok[l] = i_lane_ctrl[l] && !own_type(lane_type);
       endcase
     end
   end
@@ -226,7 +285,8 @@ module fv_lane_distributor_check
 
   // DEAL MODEL
   // A format change begins when the first block of a stream of another
-  // format is next to go, and its markers follow. The first dealt block after
+  // format is next to go, and its markers follow, after the chip-ID-off
+  // drain when the change turns chip ID off. The first dealt block after
   // the markers restarts the deal at lane 0 with the new lane count, and so
   // does the first dealt block after a link test.
   sby_fmt_t fmt_r;
@@ -247,6 +307,27 @@ module fv_lane_distributor_check
   sby_fmt_t stream_fmt_r;
   logic rb_owed;
   logic change_begin;
+  logic change_open;
+
+  // CHIP-ID-OFF DRAIN
+  // A change that turns chip ID off first deals the neighbor blocks in the
+  // old format. The drain ends in its first cycle in which the deal is not
+  // held by a test, no input shows a block and none owes a cut, and the
+  // change markers may go from the next cycle.
+  logic off_change;
+  logic drain_r;
+  logic agg_quiet;
+  logic drain_end;
+
+  // NEIGHBOR TURN
+  logic own_deal;
+  logic own_waits;
+  logic agg_may;
+  logic agg_turn;
+  logic [AGG_W-1:0] agg_pick;
+  logic [AGG_W-1:0] agg_next_r;
+  logic [SHARE_W-1:0] share_r;
+  logic [SHARE_W-1:0] own_run_r;  // neighbor blocks dealt while ours waits
 
   // LINK TEST MODEL
   // A test runs from its start S to its stop T. Each test lane owes a
@@ -297,7 +378,11 @@ module fv_lane_distributor_check
   assign stop_now = testing_r && !code_on;
   assign halted = start_now || testing_r || ((stop_owed_r & halt_lanes_r) != '0);
   assign rb_owed = (rb_pending_r != '0) && (service_r >= i_service_period);
-  assign change_begin = !change_r && new_stream_waits && !rb_owed && !halted;
+  assign change_begin = !change_r && !drain_r && new_stream_waits && !rb_owed && !halted;
+  assign off_change = fmt_r.chipid_en && !i_block.fmt.chipid_en;
+  assign agg_quiet = (i_agg_valid == '0) && (i_agg_cut_owed == '0);
+  assign drain_end = drain_r && !halted && agg_quiet;
+  assign change_open = (change_begin && !off_change) || drain_end;
 
   // The strobe comes with a LINK_TEST write that keeps a code other than off,
   // and the write changes no other register.
@@ -387,6 +472,7 @@ module fv_lane_distributor_check
       fmt_r         <= RESET_FMT;
       new_fmt_r     <= RESET_FMT;
       change_r      <= 1'b0;
+      drain_r       <= 1'b0;
       marker_seen_r <= '0;
       next_lane_r   <= '0;
       rb_in_seq_r   <= '0;
@@ -395,8 +481,12 @@ module fv_lane_distributor_check
       service_r     <= '0;
       stream_fmt_r  <= RESET_FMT;
     end else begin
-      if (change_begin) begin
+      if (change_begin && off_change) begin
+        drain_r <= 1'b1;
+      end
+      if (change_open) begin
         change_r      <= 1'b1;
+        drain_r       <= 1'b0;
         new_fmt_r     <= i_block.fmt;
         marker_seen_r <= '0;
       end
@@ -533,7 +623,8 @@ module fv_lane_distributor_check
 
   for (genvar t = 0; t < 2; t++) begin : g_track
     for (genvar l = 0; l < NUM_LANES; l++) begin : g_out
-      assign seen_out[t][l] = pop[l] && !i_lane_ctrl[l] && (i_lane_data[l] == tag[t]);
+      assign seen_out[t][l] = pop[l] && !i_lane_ctrl[l] && (i_lane_data[l] == tag[t]) &&
+          (kind_r[l][0] == KIND_DATA);
     end
 
     always_ff @(posedge i_clk) begin
@@ -619,7 +710,8 @@ module fv_lane_distributor_check
         lemma_ok = 1'b0;
       end
       if (entered_r[t] && !left_r[t] && (ahead_r[t] >= occ_r[lane_r[t]] ||
-          i_framer_entry[lane_r[t]][ahead_r[t][0]] != {tag[t], 1'b0})) begin
+          i_framer_entry[lane_r[t]][ahead_r[t][0]] != {tag[t], 1'b0} ||
+          kind_r[lane_r[t]][ahead_r[t][0]] != KIND_DATA)) begin
         lemma_ok = 1'b0;
       end
 `ifdef FORMAL
@@ -629,8 +721,8 @@ module fv_lane_distributor_check
       for (int l = 0; l < NUM_LANES; l++) begin
         for (int e = 0; e < 2; e++) begin
           if (OCC_W'(e) < occ_r[l] && i_framer_entry[l][e] == {tag[t], 1'b0} &&
-              !(entered_r[t] && !left_r[t] && lane_r[t] == LANE_W'(l) && ahead_r[t] == OCC_W'(e)))
-              begin
+              kind_r[l][e] == KIND_DATA && !(entered_r[t] && !left_r[t] &&
+              lane_r[t] == LANE_W'(l) && ahead_r[t] == OCC_W'(e))) begin
             lemma_ok = 1'b0;
           end
         end
@@ -685,7 +777,7 @@ module fv_lane_distributor_check
 
   always_comb begin
     occupancy_ok = ((i_fr_valid & ~i_fr_ready) == '0) &&
-        ((push & ~(push_data | push_rb | push_marker | push_start)) == '0);
+        ((push & ~(push_data | push_rb | push_marker | push_start | push_agg_ctrl)) == '0);
     for (int l = 0; l < NUM_LANES; l++) begin
       if (occ_r[l] > OCC_W'(2) || i_fr_empty[l] != (occ_r[l] == '0 && !mode_r[l])) begin
         occupancy_ok = 1'b0;
@@ -752,7 +844,8 @@ module fv_lane_distributor_check
   // A waiting read-back block goes out at once when no data waits, and when
   // its service period has passed. Data goes out whenever no read-back block
   // is due. Both wait for a format change that the next block needs, for a
-  // test and for the marker that the next lane still owes.
+  // test, for the marker that the next lane still owes and for a neighbor
+  // block that takes its turn.
   logic fmt_pending;
   logic rb_due;
   logic expect_lane_free;
@@ -760,7 +853,7 @@ module fv_lane_distributor_check
   assign fmt_pending = change_r || (i_valid && i_block.first && i_block.fmt != fmt_r);
   assign rb_due = (rb_pending_r != '0) && (!i_valid || service_r >= i_service_period);
   assign expect_lane_free = i_fr_ready[expect_lane] && !stop_owed_r[expect_lane];
-  assign progress_ok = fmt_pending || halted || !expect_lane_free ||
+  assign progress_ok = fmt_pending || halted || !expect_lane_free || agg_turn ||
       (rb_due ? rb_deal : (!i_valid || accept));
 
   assign pair_ok = (!entered_r[1] || entered_r[0]) &&
@@ -768,10 +861,10 @@ module fv_lane_distributor_check
 
   // Ready while i_valid is low follows what the checker knows is owed, never
   // the block: no format change owed, no test holding the deal, no read-back
-  // block past its service period, and a next lane with room and no marker
-  // owed.
-  assign idle_ready_ok = i_valid || (i_ready == (!change_r && !halted && !rb_owed &&
-      expect_lane_free));
+  // block past its service period, no neighbor block taking its turn, and a
+  // next lane with room and no marker owed.
+  assign idle_ready_ok = i_valid || (i_ready == (!change_r && !drain_r && !halted && !rb_owed &&
+      expect_lane_free && !agg_turn));
 
   // LINK TEST PROGRESS
   // After a stop, only the cycles in which every lane of the format in
@@ -831,7 +924,9 @@ module fv_lane_distributor_check
   // its marker, and those of new lanes that still owe the marker of a test,
   // and then the framer of lane 0 for the first block of the new deal. Only the cycles in which all of those framers show ready and no
   // test holds the deal are counted, and the change must be done by the
-  // CHANGE_BOUND-th of them.
+  // CHANGE_BOUND-th of them. A cycle that deals a neighbor block is not
+  // counted, since the own share bounds those, and the count starts again
+  // at the end of a chip-ID-off drain.
   logic [NUM_LANES-1:0] change_needs;
   logic [NUM_LANES-1:0] joining;
   logic change_ready;
@@ -855,18 +950,279 @@ module fv_lane_distributor_check
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       change_wait_r <= '0;
-    end else if (!fmt_pending || change_done || halted) begin
+    end else if (!fmt_pending || change_done || halted || (change_begin && off_change) ||
+        (drain_r && !drain_end)) begin
       change_wait_r <= '0;
-    end else if (change_ready && change_wait_r != '1) begin
+    end else if (change_ready && !agg_deal && change_wait_r != '1) begin
       change_wait_r <= change_wait_r + WAIT_W'(1);
     end
   end
 
-  assign change_progress_ok = !fmt_pending || halted || change_done ||
+  assign change_progress_ok = !fmt_pending || halted || change_done || (drain_r && !drain_end) ||
+      agg_deal ||
       ((WAIT_W + 1)'(change_wait_r) + (WAIT_W + 1)'(change_ready) < (WAIT_W + 1)'(CHANGE_BOUND));
+
+  // NEIGHBOR MODEL
+  // A neighbor block may be dealt when the deal is free and its format has
+  // chip ID, except in the cycle in which a change that keeps chip ID begins,
+  // and not while a block of ours waits and SHARE_MAX neighbor blocks went
+  // since our last one. Outside a change it must then be dealt, but after the
+  // markers of a change the checker sees the new deal only from its first
+  // dealt block.
+  assign own_deal = data_deal || rb_deal;
+  assign own_waits = !drain_r && (rb_due || (i_valid && !new_stream_waits));
+  assign agg_may = !halted && expect_fmt.chipid_en && (!change_r || marker_seen_r == old_mask) &&
+      !(change_begin && !off_change) && !(own_waits && share_r == SHARE_MAX);
+  assign agg_turn = agg_may && !change_r && (i_agg_valid != '0);
+
+  // The nearest input with a block, searched from the farthest back.
+  always_comb begin
+    logic [AGG_W:0] index;
+    agg_pick = '0;
+    for (int step = NUM_AGG - 1; step >= 0; step--) begin
+      index = (AGG_W + 1)'(agg_next_r) + (AGG_W + 1)'(step);
+      if (index >= (AGG_W + 1)'(NUM_AGG)) begin
+        index = index - (AGG_W + 1)'(NUM_AGG);
+      end
+      if (i_agg_valid[index[AGG_W-1:0]]) begin
+        agg_pick = index[AGG_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      agg_next_r <= '0;
+      share_r    <= '0;
+      own_run_r  <= '0;
+    end else begin
+      if (agg_deal) begin
+        agg_next_r <= (agg_input == AGG_W'(NUM_AGG - 1)) ? '0 : agg_input + AGG_W'(1);
+      end
+      if (own_deal) begin
+        share_r <= '0;
+      end else if (agg_deal && share_r != SHARE_MAX) begin
+        share_r <= share_r + SHARE_W'(1);
+      end
+      if (own_deal || !own_waits) begin
+        own_run_r <= '0;
+      end else if (agg_deal && own_run_r != '1) begin
+        own_run_r <= own_run_r + SHARE_W'(1);
+      end
+    end
+  end
+
+  // NEIGHBOR CHECKS
+  // A pop is the deal of the head that the input shows, with its sideband,
+  // and no neighbor control block is pushed without one. Pops go round robin
+  // from the input after the last one dealt, ahead of our blocks but never a
+  // fourth in a row while one of ours waits, and never in a deal without chip
+  // ID. The take and chip ID follow the deal in effect, and the take is low
+  // from the cycle after a chip-ID-off change begins until a deal with chip
+  // ID.
+  logic agg_deal_ok;
+  logic agg_order_ok;
+  logic agg_chip_ok;
+  logic share_ok;
+  logic drain_ok;
+  logic take_ok;
+  logic agg_progress_ok;
+
+  assign agg_deal_ok = ((i_agg_pop & ~i_agg_valid) == '0) &&
+      ((i_agg_pop & (i_agg_pop - NUM_AGG'(1))) == '0) &&
+      (!agg_deal || (deal && deal_data == i_agg_data[agg_input] &&
+      deal_ctrl == i_agg_ctrl[agg_input])) && (agg_deal || push_agg_ctrl == '0);
+  assign agg_order_ok = (!agg_deal || (agg_may && agg_input == agg_pick)) &&
+      (!own_deal || !(agg_may && i_agg_valid != '0));
+  assign agg_chip_ok = !agg_deal || expect_fmt.chipid_en;
+  assign share_ok = !(agg_deal && own_waits && own_run_r == SHARE_MAX);
+  assign drain_ok = !drain_r || (change_lanes == '0 && !own_deal && !i_ready);
+
+  always_comb begin
+    if (drain_r) begin
+      take_ok = !i_agg_take;
+    end else if (change_r && !new_fmt_r.chipid_en) begin
+      take_ok = !i_agg_take;
+    end else if (change_r && fmt_r.chipid_en) begin
+      take_ok = i_agg_take;
+    end else if (change_r) begin
+      take_ok = !i_agg_take || marker_seen_r == old_mask;
+    end else begin
+      take_ok = (i_agg_take == fmt_r.chipid_en);
+    end
+    if (change_r) begin
+      take_ok = take_ok && (i_agg_chip_id == fmt_r.chip_id ||
+          (marker_seen_r == old_mask && i_agg_chip_id == new_fmt_r.chip_id));
+    end else begin
+      take_ok = take_ok && (i_agg_chip_id == fmt_r.chip_id);
+    end
+  end
+
+  assign agg_progress_ok = !agg_turn || !expect_lane_free || agg_deal;
+
+  // NEIGHBOR BLOCKS FOLLOWED
+  // Two blocks of one input are followed from their pop to their lane, the
+  // second popped after the first. Neighbor data need not be unique, so each
+  // is kept with its sideband, and it leaves when its lane pops with nothing
+  // ahead of it, showing the kept block. Formal picks them with the free
+  // i_agg_watch, simulation starts a pair every TRACK_EVERY neighbor pops.
+  logic [BLOCK_W:0] agg_head;
+  logic [1:0] agg_enter;
+  logic [1:0] agg_restart;
+  logic [1:0] agg_entered_r;
+  logic [1:0] agg_left_r;
+  logic [1:0][LANE_W-1:0] agg_lane_r;
+  logic [1:0][OCC_W-1:0] agg_ahead_r;
+  logic [1:0][BLOCK_W:0] agg_tag_r;
+  logic [AGG_W-1:0] agg_from_r;  // input of the pair
+  logic [1:0] agg_track_ok;
+  logic agg_pair_ok;
+  logic agg_lemma_ok;
+
+  assign agg_head = {i_agg_data[agg_input], i_agg_ctrl[agg_input]};
+
+`ifdef FORMAL
+  assign agg_enter[0] = agg_deal && i_agg_watch && !agg_entered_r[0];
+  assign agg_enter[1] = agg_deal && i_agg_watch && agg_entered_r[0] && !agg_entered_r[1] &&
+      !agg_enter[0] && agg_input == agg_from_r;
+  assign agg_restart = '0;
+`else
+  localparam int unsigned AGG_PICK_W = 32;
+  logic [AGG_PICK_W-1:0] agg_popped_r;
+  logic [AGG_PICK_W-1:0] agg_start_r;
+  logic agg_pair_free;
+
+  assign agg_pair_free = (!agg_entered_r[0] || agg_left_r[0]) &&
+      (!agg_entered_r[1] || agg_left_r[1]);
+  assign agg_enter[0] = agg_deal && agg_pair_free && (agg_popped_r >= agg_start_r);
+  assign agg_enter[1] = agg_deal && !agg_enter[0] && agg_entered_r[0] && !agg_entered_r[1] &&
+      agg_input == agg_from_r;
+  assign agg_restart = {agg_enter[0], 1'b0};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      agg_popped_r <= '0;
+      agg_start_r  <= '0;
+    end else begin
+      if (agg_deal) begin
+        agg_popped_r <= agg_popped_r + AGG_PICK_W'(1);
+      end
+      if (agg_enter[0]) begin
+        agg_start_r <= agg_popped_r + AGG_PICK_W'(TRACK_EVERY);
+      end
+    end
+  end
+`endif
+
+  always_ff @(posedge i_clk) begin
+    if (agg_enter[0]) begin
+      agg_from_r <= agg_input;
+    end
+  end
+
+  for (genvar t = 0; t < 2; t++) begin : g_agg_track
+    logic [LANE_W-1:0] lane;
+    logic shows_tag;
+
+    assign lane = agg_lane_r[t];
+    assign shows_tag = {i_lane_data[lane], i_lane_ctrl[lane]} == agg_tag_r[t] &&
+        agg_kind(kind_r[lane][0]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        agg_entered_r[t] <= 1'b0;
+        agg_left_r[t]    <= 1'b0;
+        agg_lane_r[t]    <= '0;
+        agg_ahead_r[t]   <= '0;
+      end else begin
+        if (agg_enter[t]) begin
+          agg_entered_r[t] <= 1'b1;
+          agg_left_r[t]    <= 1'b0;
+          agg_lane_r[t]    <= deal_lane;
+          agg_ahead_r[t]   <= occ_r[deal_lane] - OCC_W'(pop[deal_lane]);
+        end else if (agg_restart[t]) begin
+          agg_entered_r[t] <= 1'b0;
+          agg_left_r[t]    <= 1'b0;
+        end else if (agg_entered_r[t] && !agg_left_r[t] && pop[lane]) begin
+          if (agg_ahead_r[t] == '0) begin
+            agg_left_r[t] <= 1'b1;
+          end else begin
+            agg_ahead_r[t] <= agg_ahead_r[t] - OCC_W'(1);
+          end
+        end
+      end
+    end
+
+    // Kept data needs no reset, since agg_entered_r qualifies it.
+    always_ff @(posedge i_clk) begin
+      if (agg_enter[t]) begin
+        agg_tag_r[t] <= agg_head;
+      end
+    end
+
+    assign agg_track_ok[t] = !(agg_enter[t] && !(deal && {deal_data, deal_ctrl} == agg_head)) &&
+        !(agg_entered_r[t] && !agg_left_r[t] && agg_ahead_r[t] == '0 && pop[lane] && !shows_tag);
+  end
+
+  assign agg_pair_ok = (!agg_entered_r[1] || agg_entered_r[0]) &&
+      (!agg_left_r[1] || agg_left_r[0] || agg_lane_r[1] != agg_lane_r[0]);
+
+  // These tie the followed blocks to the framer storage for the induction.
+  always_comb begin
+    agg_lemma_ok = 1'b1;
+    for (int t = 0; t < 2; t++) begin
+      if (agg_left_r[t] && !agg_entered_r[t]) begin
+        agg_lemma_ok = 1'b0;
+      end
+      if (agg_entered_r[t] && !agg_left_r[t] && (agg_ahead_r[t] >= occ_r[agg_lane_r[t]] ||
+          i_framer_entry[agg_lane_r[t]][agg_ahead_r[t][0]] != agg_tag_r[t] ||
+          !agg_kind(kind_r[agg_lane_r[t]][agg_ahead_r[t][0]]))) begin
+        agg_lemma_ok = 1'b0;
+      end
+    end
+    if (agg_entered_r == 2'b11 && agg_left_r == 2'b00 && agg_lane_r[0] == agg_lane_r[1] &&
+        agg_ahead_r[0] >= agg_ahead_r[1]) begin
+      agg_lemma_ok = 1'b0;
+    end
+  end
+
+  // NEIGHBOR SOURCES
+  // A control block shown is one that an input forwards.
+  logic agg_blocks_ok;
+
+  always_comb begin
+    agg_blocks_ok = 1'b1;
+    for (int n = 0; n < NUM_AGG; n++) begin
+      if (i_agg_valid[n] && !agg_block_ok(i_agg_data[n], i_agg_ctrl[n], AGG_W'(n))) begin
+        agg_blocks_ok = 1'b0;
+      end
+    end
+  end
 
   // PROPERTIES
 `ifdef FORMAL
+  // A head that is not popped stays.
+  logic [NUM_AGG-1:0] agg_hold_r;
+  logic [NUM_AGG-1:0][BLOCK_W:0] agg_head_r;
+  logic agg_held_ok;
+
+  always_ff @(posedge i_clk) begin
+    agg_hold_r <= {NUM_AGG{i_rst_n}} & i_agg_valid & ~i_agg_pop;
+    for (int n = 0; n < NUM_AGG; n++) begin
+      agg_head_r[n] <= {i_agg_data[n], i_agg_ctrl[n]};
+    end
+  end
+
+  always_comb begin
+    agg_held_ok = 1'b1;
+    for (int n = 0; n < NUM_AGG; n++) begin
+      if (agg_hold_r[n] && !(i_agg_valid[n] && {i_agg_data[n], i_agg_ctrl[n]} == agg_head_r[n]))
+          begin
+        agg_held_ok = 1'b0;
+      end
+    end
+  end
+
   logic live_r = 1'b0;
   logic hold_r;
   sby_block_t block_r;
@@ -891,6 +1247,10 @@ module fv_lane_distributor_check
   assume property (@(posedge i_clk) i_lane_code != 2'd3);
   m_inject_write :
   assume property (@(posedge i_clk) !i_rst_n || inject_write);
+  m_agg_held :
+  assume property (@(posedge i_clk) !i_rst_n || agg_held_ok);
+  m_agg_blocks :
+  assume property (@(posedge i_clk) !i_rst_n || agg_blocks_ok);
 
 `ifdef FV_TRACK
   // Proved by the prove and readback tasks, so the induction takes them as given.
@@ -918,6 +1278,14 @@ module fv_lane_distributor_check
   assume property (@(posedge i_clk) !live_r || !i_rst_n || test_halt_ok);
   m_test_restart :
   assume property (@(posedge i_clk) !live_r || !i_rst_n || test_restart_ok);
+  m_agg_deal :
+  assume property (@(posedge i_clk) !live_r || !i_rst_n || agg_deal_ok);
+  m_agg_order :
+  assume property (@(posedge i_clk) !live_r || !i_rst_n || agg_order_ok);
+  m_agg_chip_id :
+  assume property (@(posedge i_clk) !live_r || !i_rst_n || agg_chip_ok);
+  m_drain :
+  assume property (@(posedge i_clk) !live_r || !i_rst_n || drain_ok);
 
   a_tracked :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || (&track_ok));
@@ -925,6 +1293,12 @@ module fv_lane_distributor_check
   assert property (@(posedge i_clk) !live_r || pair_ok);
   a_tracking_lemmas :
   assert property (@(posedge i_clk) !live_r || lemma_ok);
+  a_agg_tracked :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || (&agg_track_ok));
+  a_agg_tracked_pair :
+  assert property (@(posedge i_clk) !live_r || agg_pair_ok);
+  a_agg_tracking_lemmas :
+  assert property (@(posedge i_clk) !live_r || agg_lemma_ok);
 `elsif FV_READBACK
   a_readback :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || readback_ok);
@@ -936,6 +1310,10 @@ module fv_lane_distributor_check
   assert property (@(posedge i_clk) !live_r || !i_rst_n || stop_progress_ok);
   a_start_progress :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || start_progress_ok);
+  a_agg_progress :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || agg_progress_ok);
+  a_agg_share :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || share_ok);
 `else
   a_accept_pushes :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || accept_pushes);
@@ -963,6 +1341,16 @@ module fv_lane_distributor_check
   assert property (@(posedge i_clk) !live_r || !i_rst_n || inject_ok);
   a_inject_every_lane :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || inject_every_ok);
+  a_agg_deal :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || agg_deal_ok);
+  a_agg_order :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || agg_order_ok);
+  a_agg_chip_id :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || agg_chip_ok);
+  a_drain :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || drain_ok);
+  a_agg_take :
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || take_ok);
 `endif
 
   c_pair_two_lanes :
@@ -984,6 +1372,17 @@ module fv_lane_distributor_check
   c_restart_lane_owes :
   cover property (@(posedge i_clk) live_r && i_rst_n && restart_r && data_deal &&
       stop_owed_r[3] && occ_r[0] != '0);
+  c_own_at_share :
+  cover property (@(posedge i_clk) live_r && i_rst_n && own_deal && share_r == SHARE_MAX &&
+      i_agg_valid != '0);
+  c_drain_deal :
+  cover property (@(posedge i_clk) live_r && i_rst_n && drain_r && agg_deal);
+  c_drain_markers :
+  cover property (@(posedge i_clk) live_r && i_rst_n && change_marker && !new_fmt_r.chipid_en &&
+      fmt_r.chipid_en);
+  c_agg_pair_one_lane :
+  cover property (@(posedge i_clk) live_r && i_rst_n && agg_left_r == 2'b11 &&
+      agg_lane_r[0] == agg_lane_r[1]);
 `else
   // Outside reset the environment must keep the assumptions of the proofs.
   // The lane code is checked only with a block shown, because the skid
@@ -1003,6 +1402,25 @@ module fv_lane_distributor_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lane_code != 2'd3);
   m_inject_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inject_write);
+  m_agg_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) agg_blocks_ok);
+
+  // The input units must also write their FIFOs only while the deal takes
+  // blocks or a cut is owed, and an owed cut must show in the FIFO once it is
+  // no longer owed. The proofs do not need these.
+  for (genvar n = 0; n < NUM_AGG; n++) begin : g_agg_source
+    m_agg_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_agg_valid[n] && !i_agg_pop[n] |=> i_agg_valid[n] && $stable(
+        {i_agg_data[n], i_agg_ctrl[n]}
+    ));
+    m_agg_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_agg_valid[n] && !i_agg_cut_owed[n] && !i_agg_take |=> !i_agg_valid[n]);
+    m_agg_cut_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_agg_cut_owed[n] |=> i_agg_cut_owed[n] || i_agg_valid[n]);
+  end
 
   a_accept_pushes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_pushes);
@@ -1046,6 +1464,32 @@ module fv_lane_distributor_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_ok);
   a_tracking_lemmas :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_ok);
+  a_agg_deal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) agg_deal_ok);
+  a_agg_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) agg_order_ok);
+  a_agg_chip_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) agg_chip_ok);
+  a_agg_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) share_ok);
+  a_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_ok);
+  a_agg_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_ok);
+  a_agg_take_falls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    change_begin && off_change |=> !i_agg_take);
+  a_drain_before_markers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_r && !drain_end |=> change_lanes == '0);
+  a_agg_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) agg_progress_ok);
+  a_agg_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &agg_track_ok);
+  a_agg_tracked_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) agg_pair_ok);
+  a_agg_tracking_lemmas :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) agg_lemma_ok);
 
   c_pair_two_lanes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1068,6 +1512,17 @@ module fv_lane_distributor_check
   c_restart_lane_owes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     restart_r && data_deal && stop_owed_r[3] && occ_r[0] != '0);
+  c_own_at_share :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    own_deal && share_r == SHARE_MAX && i_agg_valid != '0);
+  c_drain_deal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) drain_r && agg_deal);
+  c_drain_markers :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    change_marker && !new_fmt_r.chipid_en && fmt_r.chipid_en);
+  c_agg_pair_one_lane :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    agg_left_r == 2'b11 && agg_lane_r[0] == agg_lane_r[1]);
 
   // EVENT COUNTS
   // Printed at the end of every test, so that a log shows what the
@@ -1091,6 +1546,11 @@ module fv_lane_distributor_check
   longint restarts = 0;
   longint restarts_owing = 0;  // with a test lane outside the format still owing its marker
   longint injections = 0;
+  longint agg_deals = 0;
+  longint drain_deals = 0;  // dealt in a chip-ID-off drain
+  longint drains = 0;
+  longint own_at_share = 0;  // ours dealt at the share with a neighbor block waiting
+  longint agg_tracked_out = 0;
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -1112,6 +1572,14 @@ module fv_lane_distributor_check
       restarts += longint'(restart_r && deal);
       restarts_owing += longint'(restart_r && deal && stop_owed_r != '0);
       injections += longint'(i_fr_inject != '0);
+      agg_deals += longint'(agg_deal);
+      drain_deals += longint'(drain_r && agg_deal);
+      drains += longint'(drain_end);
+      own_at_share += longint'(own_deal && share_r == SHARE_MAX && i_agg_valid != '0);
+      for (int t = 0; t < 2; t++) begin
+        agg_tracked_out += longint'(agg_entered_r[t] && !agg_left_r[t] && agg_ahead_r[t] == '0 &&
+                                    pop[agg_lane_r[t]]);
+      end
       for (int t = 0; t < 2; t++) begin
         if (entered_r[t] && !left_r[t] && pop[lane_r[t]] && leave[t]) begin
           tracked_out++;
@@ -1137,8 +1605,12 @@ module fv_lane_distributor_check
            changes_at_bound, CHANGE_BOUND);
     $write(", %0d link tests started, %0d changed, %0d test-start blocks, %0d pattern blocks",
            tests_started, test_changes, start_blocks, pattern_blocks);
-    $display(", %0d test markers, %0d restarts (%0d with a marker still owed), %0d injections",
-             test_markers, restarts, restarts_owing, injections);
+    $write(", %0d test markers, %0d restarts (%0d with a marker still owed), %0d injections",
+           test_markers, restarts, restarts_owing, injections);
+    $write(", %0d neighbor blocks (%0d in %0d chip-ID-off drains)", agg_deals, drain_deals,
+           drains);
+    $display(", %0d of ours at the share, %0d followed neighbor blocks out", own_at_share,
+             agg_tracked_out);
   end
 `endif
 

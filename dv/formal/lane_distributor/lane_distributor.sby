@@ -10,6 +10,8 @@ prove: mode prove
 # the deal free again within STOP_BOUND (1) after a test stop and the start
 # blocks queued within START_BOUND (1), each counted in cycles in which the
 # framers that are needed show ready
+# Neighbor FIFO heads are free inputs, each held until it is popped, and
+# ours is dealt within four deals while it waits
 readback: mode prove
 track: mode prove
 track: depth 3
