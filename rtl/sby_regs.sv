@@ -39,6 +39,11 @@ module sby_regs
     input  logic                                              i_hist_walk_start,
     input  logic                                              i_hist_busy,
     output logic                                              o_hist_clk_req,
+    // AGGREGATION INPUTS
+    output logic          [    NUM_AGG-1:0]                   o_agg_enable,
+    input  logic          [    NUM_AGG-1:0]                   i_agg_forwarded,
+    input  logic          [    NUM_AGG-1:0]                   i_agg_dropped,
+    input  logic          [    NUM_AGG-1:0]                   i_agg_errors,
     // READ-BACK
     output logic                                              o_rb_valid,
     output sby_readback_t                                     o_rb,
@@ -70,7 +75,8 @@ module sby_regs
   localparam int unsigned CFG_SELF_TRIG = 13;
   localparam int unsigned CFG_ST_DELAY = 14;
   localparam int unsigned CFG_ST_DEAD = 15;
-  localparam int unsigned NUM_CFG = 16;
+  localparam int unsigned CFG_AGG_CTRL = 16;
+  localparam int unsigned NUM_CFG = 17;
 
   logic [NUM_CFG-1:0] cfg_we;
   logic [NUM_CFG-1:0] cfg_disagree;
@@ -97,6 +103,7 @@ module sby_regs
   logic [ST_DEAD_W-1:0] st_dead_wd, st_dead_q;
   logic st_written_r;
   logic st_written_nxt;
+  logic [NUM_AGG-1:0] agg_ctrl_wd, agg_ctrl_q;
 
   logic [REG_DATA_W-1:0] count_rd_data;
   logic rb_drop;
@@ -136,6 +143,7 @@ module sby_regs
     cfg_we[CFG_SELF_TRIG] = i_wr && (i_addr == REG_SELF_TRIG);
     cfg_we[CFG_ST_DELAY] = i_wr && (i_addr == REG_SELF_TRIG_DELAY);
     cfg_we[CFG_ST_DEAD] = i_wr && (i_addr == REG_SELF_TRIG_DEAD);
+    cfg_we[CFG_AGG_CTRL] = i_wr && (i_addr == REG_AGG_CTRL);
 
     format_wd = i_wdata[FORMAT_W-1:0];
     lanes_wd = (i_wdata >= REG_DATA_W'(LANES_4)) ? LANES_4 : i_wdata[LANE_CODE_W-1:0];
@@ -145,6 +153,7 @@ module sby_regs
     link_word_wd = i_wdata[LINK_WORD_W-1:0];
     hist_enable_wd = i_wdata[HIST_CTRL_ENABLE_BIT];
     st_ctrl_wd = {i_wdata[SELF_TRIG_GROUPS_LSB+:NUM_GROUPS], i_wdata[SELF_TRIG_ENABLE_BIT]};
+    agg_ctrl_wd = i_wdata[NUM_AGG-1:0];
 
     if (i_wdata < REG_DATA_W'(1)) begin
       eps_wd = EPS_W'(1);
@@ -402,6 +411,18 @@ module sby_regs
       .o_disagree(cfg_disagree[CFG_ST_DEAD])
   );
 
+  sby_tmr_reg #(
+      .WIDTH(NUM_AGG),
+      .RESET(RST_AGG_CTRL[NUM_AGG-1:0])
+  ) u_agg_ctrl (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_we      (cfg_we[CFG_AGG_CTRL]),
+      .i_wd      (agg_ctrl_wd),
+      .o_q       (agg_ctrl_q),
+      .o_disagree(cfg_disagree[CFG_AGG_CTRL])
+  );
+
   always_comb begin
     o_cfg                   = '0;
     o_cfg.fmt               = sby_fmt_t'({lanes_q, format_q[FORMAT_TIMESTAMP_BIT-1:0]});
@@ -424,6 +445,8 @@ module sby_regs
     o_st_cfg.delay  = st_delay_q;
     o_st_cfg.dead   = st_dead_q;
   end
+
+  assign o_agg_enable = agg_ctrl_q;
 
   // INJECTION STROBE
   // INJECT is an action and is not stored. It counts only on a write that
@@ -492,6 +515,9 @@ module sby_regs
       .i_trig_seu       (i_trig_seu),
       .i_tmr_disagree   ({i_ts_disagree, cfg_disagree}),
       .i_rb_drop        (rb_drop),
+      .i_agg_forwarded  (i_agg_forwarded),
+      .i_agg_dropped    (i_agg_dropped),
+      .i_agg_errors     (i_agg_errors),
       .o_rd_data        (count_rd_data)
   );
 
@@ -530,44 +556,54 @@ module sby_regs
   always_comb begin
     rd_data = '0;
     unique case (i_addr)
-      REG_FORMAT:            rd_data = REG_DATA_W'(format_q);
-      REG_LANES:             rd_data = REG_DATA_W'(lanes_q);
-      REG_EVENTS_PER_STREAM: rd_data = REG_DATA_W'(eps_q);
-      REG_HIT_LIMIT:         rd_data = hit_limit_q;
-      REG_COL_TIMEOUT:       rd_data = REG_DATA_W'(timeout_q);
-      REG_EOC_WATERMARK:     rd_data = REG_DATA_W'(watermark_q);
-      REG_SERVICE_PERIOD:    rd_data = REG_DATA_W'(period_q);
-      REG_POWER:             rd_data = REG_DATA_W'(power_q);
-      REG_LINK_TEST:         rd_data = REG_DATA_W'(link_code_q);
-      REG_LINK_WORD:         rd_data = link_word_q;
-      REG_HIST_CTRL:         rd_data = REG_DATA_W'(hist_enable_q);
-      REG_HIST_FIRST:        rd_data = REG_DATA_W'(hist_first_q);
-      REG_HIST_ADDR:         rd_data = REG_DATA_W'(hist_addr_q);
-      REG_TRIG_ACCEPTED:     rd_data = count_rd_data;
-      REG_TRIG_REFUSED:      rd_data = count_rd_data;
-      REG_EOC_OVERFLOW:      rd_data = count_rd_data;
-      REG_COL_TIMEOUTS:      rd_data = count_rd_data;
-      REG_COL_ERRORS:        rd_data = count_rd_data;
-      REG_HIT_LIMIT_TRUNC:   rd_data = count_rd_data;
-      REG_CMD_ERRORS:        rd_data = count_rd_data;
-      REG_SEU_CORRECTED:     rd_data = count_rd_data;
-      REG_READBACK_DROPPED:  rd_data = count_rd_data;
-      REG_IN_FLIGHT:         rd_data = REG_DATA_W'(i_in_flight);
-      REG_CHIP_STATUS:       rd_data = REG_DATA_W'(i_cmd_locked);
+      REG_FORMAT:               rd_data = REG_DATA_W'(format_q);
+      REG_LANES:                rd_data = REG_DATA_W'(lanes_q);
+      REG_EVENTS_PER_STREAM:    rd_data = REG_DATA_W'(eps_q);
+      REG_HIT_LIMIT:            rd_data = hit_limit_q;
+      REG_COL_TIMEOUT:          rd_data = REG_DATA_W'(timeout_q);
+      REG_EOC_WATERMARK:        rd_data = REG_DATA_W'(watermark_q);
+      REG_SERVICE_PERIOD:       rd_data = REG_DATA_W'(period_q);
+      REG_POWER:                rd_data = REG_DATA_W'(power_q);
+      REG_LINK_TEST:            rd_data = REG_DATA_W'(link_code_q);
+      REG_LINK_WORD:            rd_data = link_word_q;
+      REG_HIST_CTRL:            rd_data = REG_DATA_W'(hist_enable_q);
+      REG_HIST_FIRST:           rd_data = REG_DATA_W'(hist_first_q);
+      REG_HIST_ADDR:            rd_data = REG_DATA_W'(hist_addr_q);
+      REG_TRIG_ACCEPTED:        rd_data = count_rd_data;
+      REG_TRIG_REFUSED:         rd_data = count_rd_data;
+      REG_EOC_OVERFLOW:         rd_data = count_rd_data;
+      REG_COL_TIMEOUTS:         rd_data = count_rd_data;
+      REG_COL_ERRORS:           rd_data = count_rd_data;
+      REG_HIT_LIMIT_TRUNC:      rd_data = count_rd_data;
+      REG_CMD_ERRORS:           rd_data = count_rd_data;
+      REG_SEU_CORRECTED:        rd_data = count_rd_data;
+      REG_READBACK_DROPPED:     rd_data = count_rd_data;
+      REG_IN_FLIGHT:            rd_data = REG_DATA_W'(i_in_flight);
+      REG_CHIP_STATUS:          rd_data = REG_DATA_W'(i_cmd_locked);
       REG_HIST_STATUS: begin
         rd_data[HIST_STATUS_BUSY_BIT] = i_hist_busy;
         rd_data[HIST_STATUS_SATURATED_BIT] = hist_saturated_r;
       end
-      REG_HIST_REGIONS:      rd_data = hist_regions_r;
-      REG_CHIP_ID_CODE:      rd_data = CHIP_ID_CODE;
+      REG_HIST_REGIONS:         rd_data = hist_regions_r;
+      REG_CHIP_ID_CODE:         rd_data = CHIP_ID_CODE;
       REG_SELF_TRIG: begin
         rd_data[SELF_TRIG_ENABLE_BIT] = o_st_cfg.enable;
         rd_data[SELF_TRIG_GROUPS_LSB+:NUM_GROUPS] = o_st_cfg.groups;
       end
-      REG_SELF_TRIG_DELAY:   rd_data = REG_DATA_W'(st_delay_q);
-      REG_SELF_TRIG_DEAD:    rd_data = REG_DATA_W'(st_dead_q);
-      REG_TIMESTAMP:         rd_data = i_timestamp;
-      default:               rd_data = '0;
+      REG_SELF_TRIG_DELAY:      rd_data = REG_DATA_W'(st_delay_q);
+      REG_SELF_TRIG_DEAD:       rd_data = REG_DATA_W'(st_dead_q);
+      REG_TIMESTAMP:            rd_data = i_timestamp;
+      REG_AGG_CTRL:             rd_data = REG_DATA_W'(agg_ctrl_q);
+      REG_AGG_FORWARDED:        rd_data = count_rd_data;
+      REG_AGG_FORWARDED + 8'd1: rd_data = count_rd_data;
+      REG_AGG_FORWARDED + 8'd2: rd_data = count_rd_data;
+      REG_AGG_DROPPED:          rd_data = count_rd_data;
+      REG_AGG_DROPPED + 8'd1:   rd_data = count_rd_data;
+      REG_AGG_DROPPED + 8'd2:   rd_data = count_rd_data;
+      REG_AGG_ERRORS:           rd_data = count_rd_data;
+      REG_AGG_ERRORS + 8'd1:    rd_data = count_rd_data;
+      REG_AGG_ERRORS + 8'd2:    rd_data = count_rd_data;
+      default:                  rd_data = '0;
     endcase
   end
 
@@ -668,7 +704,8 @@ module sby_regs
     !o_clk_req |-> !i_wr && !rb_drop && cfg_we == '0 && cfg_disagree == '0 &&
         !i_trig_accepted && i_trig_refused == '0 && i_eoc_overflow == '0 &&
         i_col_timeouts == '0 && i_col_errors == '0 && !i_hit_limit_trunc && !i_cmd_error &&
-        i_trig_seu == '0 && !i_ts_disagree && link_inject_nxt == link_inject_r &&
+        i_trig_seu == '0 && !i_ts_disagree && i_agg_forwarded == '0 && i_agg_dropped == '0 &&
+        i_agg_errors == '0 && link_inject_nxt == link_inject_r &&
         hist_clear_nxt == hist_clear_r && st_written_nxt == st_written_r &&
         hist_regions_nxt == hist_regions_r && hist_saturated_nxt == hist_saturated_r &&
         rb_valid_nxt == rb_valid_r && hist_rd == hist_rd_r);

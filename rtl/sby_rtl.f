@@ -27,6 +27,7 @@ rtl/sby_block_splitter.sv
 rtl/sby_lane_distributor.sv
 rtl/sby_link_pattern.sv
 rtl/sby_lane_framer.sv
+rtl/sby_agg_input.sv
 rtl/sby_power_ctrl.sv
 rtl/sby_skid_buffer.sv
 rtl/sby_tot_hist.sv

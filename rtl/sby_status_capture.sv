@@ -13,6 +13,9 @@ module sby_status_capture
     input  logic                                     i_cmd_error,
     input  logic [SEU_COUNT_W-1:0]                   i_trig_seu,
     input  logic                                     i_ts_disagree,
+    input  logic [    NUM_AGG-1:0]                   i_agg_forwarded,
+    input  logic [    NUM_AGG-1:0]                   i_agg_dropped,
+    input  logic [    NUM_AGG-1:0]                   i_agg_errors,
     output logic                                     o_trig_accepted,
     output logic [            1:0]                   o_trig_refused,
     output logic [ NUM_GROUPS-1:0]                   o_eoc_overflow,
@@ -22,6 +25,9 @@ module sby_status_capture
     output logic                                     o_cmd_error,
     output logic [SEU_COUNT_W-1:0]                   o_trig_seu,
     output logic                                     o_ts_disagree,
+    output logic [    NUM_AGG-1:0]                   o_agg_forwarded,
+    output logic [    NUM_AGG-1:0]                   o_agg_dropped,
+    output logic [    NUM_AGG-1:0]                   o_agg_errors,
     output logic                                     o_any
 );
 
@@ -34,6 +40,9 @@ module sby_status_capture
   logic cmd_error_r;
   logic [SEU_COUNT_W-1:0] trig_seu_r;
   logic ts_disagree_r;  // timestamp counter repaired
+  logic [NUM_AGG-1:0] agg_forwarded_r;
+  logic [NUM_AGG-1:0] agg_dropped_r;
+  logic [NUM_AGG-1:0] agg_errors_r;
   logic any_r;  // one of the captured events is nonzero
   logic any_nxt;
 
@@ -49,6 +58,9 @@ module sby_status_capture
       cmd_error_r       <= 1'b0;
       trig_seu_r        <= '0;
       ts_disagree_r     <= 1'b0;
+      agg_forwarded_r   <= '0;
+      agg_dropped_r     <= '0;
+      agg_errors_r      <= '0;
     end else begin
       trig_accepted_r   <= i_trig_accepted;
       trig_refused_r    <= i_trig_refused;
@@ -59,6 +71,9 @@ module sby_status_capture
       cmd_error_r       <= i_cmd_error;
       trig_seu_r        <= i_trig_seu;
       ts_disagree_r     <= i_ts_disagree;
+      agg_forwarded_r   <= i_agg_forwarded;
+      agg_dropped_r     <= i_agg_dropped;
+      agg_errors_r      <= i_agg_errors;
     end
   end
 
@@ -67,7 +82,8 @@ module sby_status_capture
   // OR of every captured bit, which keeps their request short.
   assign any_nxt = i_trig_accepted || (i_trig_refused != '0) || (i_eoc_overflow != '0) ||
       (i_col_timeouts != '0) || (i_col_errors != '0) || i_hit_limit_trunc || i_cmd_error ||
-      (i_trig_seu != '0) || i_ts_disagree;
+      (i_trig_seu != '0) || i_ts_disagree || (i_agg_forwarded != '0) || (i_agg_dropped != '0) ||
+      (i_agg_errors != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -86,6 +102,9 @@ module sby_status_capture
   assign o_cmd_error       = cmd_error_r;
   assign o_trig_seu        = trig_seu_r;
   assign o_ts_disagree     = ts_disagree_r;
+  assign o_agg_forwarded   = agg_forwarded_r;
+  assign o_agg_dropped     = agg_dropped_r;
+  assign o_agg_errors      = agg_errors_r;
   assign o_any             = any_r;
 
   // ASSERTIONS
@@ -94,7 +113,8 @@ module sby_status_capture
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_any == (o_trig_accepted || (o_trig_refused != '0) || (o_eoc_overflow != '0) ||
         (o_col_timeouts != '0) || (o_col_errors != '0) || o_hit_limit_trunc || o_cmd_error ||
-        (o_trig_seu != '0) || o_ts_disagree));
+        (o_trig_seu != '0) || o_ts_disagree || (o_agg_forwarded != '0) ||
+        (o_agg_dropped != '0) || (o_agg_errors != '0)));
   a_refused_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trig_refused <= 2'd2);
 `endif

@@ -34,7 +34,11 @@ module sby_top
     output logic   [ NUM_LANES-1:0][ BLOCK_W-1:0] o_lane_data,
     output logic   [ NUM_LANES-1:0]               o_lane_ctrl,
     input  logic   [ NUM_LANES-1:0]               i_lane_ready,
-    output logic   [ NUM_LANES-1:0]               o_lane_pd
+    output logic   [ NUM_LANES-1:0]               o_lane_pd,
+    // AGGREGATION INPUTS
+    input  logic   [   NUM_AGG-1:0]               i_agg_valid,
+    input  logic   [   NUM_AGG-1:0][ BLOCK_W-1:0] i_agg_data,
+    input  logic   [   NUM_AGG-1:0]               i_agg_ctrl
 );
 
   // CLOCK BRANCHES
@@ -83,6 +87,9 @@ module sby_top
   logic status_cmd_error;
   logic [SEU_COUNT_W-1:0] status_trig_seu;
   logic status_ts_disagree;
+  logic [NUM_AGG-1:0] status_agg_forwarded;
+  logic [NUM_AGG-1:0] status_agg_dropped;
+  logic [NUM_AGG-1:0] status_agg_errors;
   logic status_any;
 
   // CONFIGURATION AND READ-BACK
@@ -164,6 +171,19 @@ module sby_top
   logic [NUM_LANES-1:0] fr_empty;
   logic [NUM_LANES-1:0] lane_pd;
   logic [NUM_LANES-1:0] fr_inject;
+
+  // AGGREGATION INPUTS
+  logic [NUM_AGG-1:0] agg_enable;
+  logic agg_take;
+  logic [CHIPID_W-1:0] agg_chip_id;
+  logic [NUM_AGG-1:0] agg_valid;
+  logic [NUM_AGG-1:0][BLOCK_W-1:0] agg_data;
+  logic [NUM_AGG-1:0] agg_ctrl;
+  logic [NUM_AGG-1:0] agg_pop;
+  logic [NUM_AGG-1:0] agg_cut_owed;
+  logic [NUM_AGG-1:0] agg_forwarded;
+  logic [NUM_AGG-1:0] agg_dropped;
+  logic [NUM_AGG-1:0] agg_errors;
 
   // COMMAND DECODER
   sby_cmd_decoder u_cmd_decoder (
@@ -248,6 +268,9 @@ module sby_top
       .i_cmd_error      (cmd_error),
       .i_trig_seu       (trig_seu),
       .i_ts_disagree    (ts_disagree),
+      .i_agg_forwarded  (agg_forwarded),
+      .i_agg_dropped    (agg_dropped),
+      .i_agg_errors     (agg_errors),
       .o_trig_accepted  (status_trig_accepted),
       .o_trig_refused   (status_trig_refused),
       .o_eoc_overflow   (status_eoc_overflow),
@@ -257,6 +280,9 @@ module sby_top
       .o_cmd_error      (status_cmd_error),
       .o_trig_seu       (status_trig_seu),
       .o_ts_disagree    (status_ts_disagree),
+      .o_agg_forwarded  (status_agg_forwarded),
+      .o_agg_dropped    (status_agg_dropped),
+      .o_agg_errors     (status_agg_errors),
       .o_any            (status_any)
   );
 
@@ -297,6 +323,10 @@ module sby_top
       .i_hist_walk_start(hist_walk_start),
       .i_hist_busy      (hist_busy),
       .o_hist_clk_req   (regs_hist_clk_req),
+      .o_agg_enable     (agg_enable),
+      .i_agg_forwarded  (status_agg_forwarded),
+      .i_agg_dropped    (status_agg_dropped),
+      .i_agg_errors     (status_agg_errors),
       .o_rb_valid       (rb_valid),
       .o_rb             (rb),
       .i_rb_full        (rb_full),
@@ -564,8 +594,42 @@ module sby_top
       .i_fr_empty      (fr_empty),
       .o_lane_pd       (lane_pd),
       .o_fr_inject     (fr_inject),
+      .i_agg_valid     (agg_valid),
+      .i_agg_data      (agg_data),
+      .i_agg_ctrl      (agg_ctrl),
+      .o_agg_pop       (agg_pop),
+      .i_agg_cut_owed  (agg_cut_owed),
+      .o_agg_take      (agg_take),
+      .o_agg_chip_id   (agg_chip_id),
       .o_clk_req       (dist_clk_req)
   );
+
+  // AGGREGATION INPUTS
+  for (genvar n = 0; n < NUM_AGG; n++) begin : g_agg
+    sby_agg_input #(
+        .INPUT(n)
+    ) u_agg_input (
+        .i_port_clk    (gclk[BR_AGG_PORT+n]),
+        .i_fifo_clk    (gclk[BR_AGG_FIFO+n]),
+        .i_rst_n       (i_rst_n),
+        .i_enable      (agg_enable[n]),
+        .i_take        (agg_take),
+        .i_chip_id     (agg_chip_id),
+        .i_agg_valid   (i_agg_valid[n]),
+        .i_agg_data    (i_agg_data[n]),
+        .i_agg_ctrl    (i_agg_ctrl[n]),
+        .o_valid       (agg_valid[n]),
+        .o_data        (agg_data[n]),
+        .o_ctrl        (agg_ctrl[n]),
+        .i_pop         (agg_pop[n]),
+        .o_cut_owed    (agg_cut_owed[n]),
+        .o_forwarded   (agg_forwarded[n]),
+        .o_dropped     (agg_dropped[n]),
+        .o_error       (agg_errors[n]),
+        .o_port_clk_req(clk_req[BR_AGG_PORT+n]),
+        .o_fifo_clk_req(clk_req[BR_AGG_FIFO+n])
+    );
+  end
 
   // LANE FRAMERS
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane

@@ -34,6 +34,10 @@
 #define SBY_REG_SELF_TRIG_DELAY   0x21u
 #define SBY_REG_SELF_TRIG_DEAD    0x22u
 #define SBY_REG_TIMESTAMP         0x23u
+#define SBY_REG_AGG_CTRL          0x24u
+#define SBY_REG_AGG_FORWARDED(n)  (0x28u + (n))
+#define SBY_REG_AGG_DROPPED(n)    (0x2Cu + (n))
+#define SBY_REG_AGG_ERRORS(n)     (0x30u + (n))
 
 /* FORMAT fields */
 #define SBY_FORMAT_TREE_SHIFT      0u
@@ -137,6 +141,13 @@
 #define SBY_TIMESTAMP_WRAP          65536u
 #define SBY_PULSE_TO_LANE_BOUND     32768u
 
+/* Aggregation inputs */
+#define SBY_AGG_INPUTS            3u
+#define SBY_AGG_CTRL_ENABLE_SHIFT 0u
+#define SBY_AGG_CTRL_ENABLE_MASK  0x0007u
+#define SBY_AGG_CTRL_ENABLE(n)    (0x0001u << (n))
+#define SBY_AGG_FIFO_DEPTH        8u
+
 /* Status fields */
 #define SBY_IN_FLIGHT_SHIFT          0u
 #define SBY_IN_FLIGHT_MASK           0x007Fu
@@ -162,6 +173,7 @@
 #define SBY_RST_SELF_TRIG_DELAY   128u
 #define SBY_RST_SELF_TRIG_DEAD    16u
 #define SBY_RST_TIMESTAMP         0x0000u
+#define SBY_RST_AGG_CTRL          0x0000u
 #define SBY_CHIP_ID_CODE          0x5B01u
 
 /* Control block types, bits 63:56 of a block with the control sideband set */
@@ -170,6 +182,9 @@
 #define SBY_CTRL_READBACK       0x02u
 #define SBY_CTRL_FORMAT         0x03u
 #define SBY_CTRL_TEST_START     0x04u
+#define SBY_CTRL_CUT            0x05u
+#define SBY_CTRL_AGG(n, type)   (0x80u + 0x10u * ((n) + 1u) + (type))
+#define SBY_CUT_INPUT_MASK      0x3u
 #define SBY_READBACK_ADDR_SHIFT 48u
 #define SBY_READBACK_DATA_SHIFT 32u
 #define SBY_READBACK_HIST_SHIFT 0u

@@ -78,6 +78,14 @@ set_output_delay -clock i_clk -min [expr {-$output_min_hold}] [all_outputs]
 # The event timestamp leaves sby_timestamp through the counter's voter and an
 # adder, while the trigger manager only spreads it to the write data of its 64
 # table entries. The adder gets 7.0 ns and that fanout 4.5 ns.
+#
+# An aggregation input decides the block in its port register within the
+# cycle, so its count strobes leave through that decision and get 7.0 ns, and
+# the status capture's inputs for them get 4.5 ns, as for the accepted
+# trigger. Its FIFO head leaves the read pointer's 8:1 mux and the count
+# compare with 3.0 ns. The lane distributor deals the head and pops it in the
+# same cycle, so its head inputs and its pop get 8.5 ns, and the input's pop
+# has 3.0 ns for the count and the read pointer.
 set glue_allowance 0.5
 set port_budgets {
   sby_cmd_decoder {
@@ -115,6 +123,9 @@ set port_budgets {
     i_trig_accepted 4.5
     i_hit_limit_trunc 4.5
     i_ts_disagree 8.5
+    i_agg_forwarded 4.5
+    i_agg_dropped 4.5
+    i_agg_errors 4.5
   }
   sby_regs {
     i_addr 8.5
@@ -128,6 +139,7 @@ set port_budgets {
     o_hist_first 2.0
     o_hist_rd_sel 2.0
     o_st_cfg 2.0
+    o_agg_enable 2.0
     o_hist_rd 6.5
     o_hist_clk_req 10.0
     o_clk_req 6.0
@@ -187,6 +199,10 @@ set port_budgets {
     o_fr_ctrl 8.5
     o_fr_inject 8.5
     o_lane_pd 4.0
+    i_agg_valid 8.5
+    i_agg_data 8.5
+    i_agg_ctrl 8.5
+    o_agg_pop 8.5
     o_clk_req 10.0
   }
   sby_lane_framer {
@@ -207,6 +223,17 @@ set port_budgets {
     i_rd_sel 5.0
     o_rd_data 8.5
     o_clk_req 10.0
+  }
+  sby_agg_input {
+    i_pop 3.0
+    o_valid 3.0
+    o_data 3.0
+    o_ctrl 3.0
+    o_forwarded 7.0
+    o_dropped 7.0
+    o_error 7.0
+    o_port_clk_req 10.5
+    o_fifo_clk_req 10.5
   }
   sby_power_ctrl {
     i_req 1.0

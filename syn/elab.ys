@@ -5,6 +5,6 @@ proc
 opt_clean
 check -assert
 # one intended latch per clock branch, all inside the clock-gate wrapper
-select -assert-count 29 t:$dlatch a:src=*sby_clock_gate.sv* %i
+select -assert-count 35 t:$dlatch a:src=*sby_clock_gate.sv* %i
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr t:$_DLATCH* %u %u %u %u a:src=*sby_clock_gate.sv* %d
 tee -q -o build/elab/stat.txt stat

@@ -13,7 +13,7 @@ export TMPDIR=/tmp
 # column groups instead of eight.
 all_units=(cmd_decoder trigger_mgr regs status_capture lane_framer lane_distributor block_splitter
   power_ctrl skid_buffer col_seq tot_packer hitmap_encoder stream_assembler tot_hist self_trigger timestamp
-  event_builder_reduced eoc_buffer)
+  event_builder_reduced eoc_buffer agg_input)
 declare -A unit_top=([event_builder_reduced]=event_builder)
 declare -A unit_params=([event_builder_reduced]="NUM_GROUPS 2")
 

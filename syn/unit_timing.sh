@@ -9,7 +9,7 @@ units=("$@")
 [[ ${#units[@]} -eq 0 ]] && units=(sby_event_builder sby_eoc_buffer sby_col_seq sby_hitmap_encoder
   sby_tot_packer sby_stream_assembler sby_block_splitter sby_lane_distributor sby_lane_framer
   sby_trigger_mgr sby_regs sby_status_capture sby_cmd_decoder sby_skid_buffer sby_tot_hist sby_power_ctrl
-  sby_self_trigger sby_timestamp)
+  sby_self_trigger sby_timestamp sby_agg_input)
 sram=RM_IHPSG13_1P_256x64_c2_bm_bist
 platform=${FLOW_HOME}/platforms/ihp-sg13g2
 sram_dir=${PDK_ROOT}/ihp-sg13g2/libs.ref/sg13g2_sram
