@@ -1319,7 +1319,17 @@ int sby_model_agg_check_blocks(int input, const uint64_t *sent,
       int kind = sby_model_agg_filter(input, sent_ctrl[i], block, &out);
       int verdict = SBY_AGG_IGNORED;
       int ns = (int)(block >> 63);
-      int bit_clear = clear >= 0 && cycle[i] >= clear - 1;
+      int bit_clear;
+
+      /* A bit set again while the input still forwards the stream of the
+         clear never left it inactive, so the next period goes on without the
+         start rule. */
+      while (k + 1 < num_periods && clear >= 0 && cycle[i] >= set_cycle[k + 1] - 1 &&
+             state == DATA_FORWARD && !cut_owed) {
+        k++;
+        clear = clear_cycle[k];
+      }
+      bit_clear = clear >= 0 && cycle[i] >= clear - 1;
 
       /* After the clear the port is taken while a stream is forwarded or a
          cut is owed. The cycle the cut is written is not seen, so blocks
