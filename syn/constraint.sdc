@@ -253,8 +253,9 @@ dict for {name budget} $unit_budgets {
 # ordering fields' 2.4 ns. In the EoC buffer's last layout the payload needed
 # 5.03 ns of its 5.0 ns after the hold delay of the view's 0.6 ns hold, while
 # the builder used 2.1 ns of its 6.5 ns in make unit-timing. The payload's
-# longer hold below adds delay on the EoC side, so it gets 6.5 ns and the
-# builder 5.0 ns. The offsets follow sby_entry_t, 100 bits with
+# longer hold below puts two or three delay cells behind the EoC buffer's mux
+# (6.6 ns to the port after its global route at 1.29 ns of clock latency), so
+# the EoC side gets 7.0 ns and the builder 4.5 ns. The offsets follow sby_entry_t, 100 bits with
 # seg_end at bit 0, the payload at bits 1 to 91, flag_only at 92 and the ITAGL
 # at 93 to 99.
 set entry_width 100
@@ -262,10 +263,10 @@ set entry_payload_first 1
 set entry_payload_last 91
 set entry_payload_budgets {
   sby_eoc_buffer {
-    o_ent 6.5
+    o_ent 7.0
   }
   sby_event_builder {
-    i_ent 5.0
+    i_ent 4.5
   }
 }
 set unit_payload [expr {[dict exists $entry_payload_budgets $design] ? [dict get $entry_payload_budgets $design] : {}}]
@@ -336,7 +337,7 @@ dict for {name value} $unit_min_delays {
 # view ITAGLs through the walks, and that path missed setup by 0.318 ns. The
 # payload gets a 1.4 ns hold in the EoC buffer and a 1.3 ns minimum in the
 # builder, so any hold delay is placed behind the EoC buffer's mux, whose
-# payload outputs have 6.5 ns, and none on the builder's beat register.
+# payload outputs have 7.0 ns, and none on the builder's beat register.
 set entry_payload_min_delays {
   sby_eoc_buffer {
     o_ent 1.4
