@@ -70,6 +70,11 @@ must be at least the receiver's input minimum plus the skew allowance.
      - 0.6 ns
      - 0.5 ns
      - 0.1 ns
+   * - payload fields of the EoC view (``o_ent`` to ``i_ent``, gcol, qrow,
+       hit map and ToT)
+     - 1.4 ns
+     - 1.3 ns
+     - 0.1 ns
 
 With the view holding 0.6 ns, the event builder's view inputs (about 400
 bits per group) can assume 0.5 ns and need no hold buffers. The builder's pop
@@ -116,6 +121,18 @@ fast corner, and so would put hold delay on the builder's select. The
 layout reports that showed the two delay cells were not kept, so the choice
 rests on the figures recorded with them. The ToT histogram keeps its
 whole-unit margin of 0.4 ns, with which its layout passed.
+
+The EoC buffer's layouts still lost hold on SRAM data pins (-0.034 ns slow,
+-0.136 ns fast) while its antennas were repaired after detailed routing,
+where the diodes and the reroute come after the last hold repair. That
+order had been forced by GRT-0183 (a heap underflow in the global router's
+3D maze routing), which stopped its antenna repair in one layout. The EoC
+buffer now repairs its antennas in global routing again, and the flow's own
+hold repair runs once more after them (``syn/pnr_grt_hold.tcl``, set in
+``syn/pnr_config.mk``), so the last hold repair follows the last antenna
+repair. In its layout of ``fdc92e6`` the global router's antenna repair
+placed jumpers and diodes without the error, and the hold repair after it
+found no violation.
 
 ``syn/unit_timing.tcl`` writes each port's minimum next to its budget, and
 ``syn/port_budgets.py`` checks the rule on every connection between two units
@@ -195,16 +212,16 @@ the ToT histogram`_, and the others are grouped below by budget.
      - 1.0
    * - ``event_builder.o_pop``
      - ``eoc_buffer.i_pop``
-     - 9.4
-     - 2.1
+     - 9.3
+     - 2.2
    * - ``eoc_buffer.o_ent`` (ordering fields)
      - ``event_builder.i_ent``
      - 2.4
      - 9.1
    * - ``eoc_buffer.o_ent`` (payload fields)
      - ``event_builder.i_ent``
-     - 5.5
-     - 6.0
+     - 7.0
+     - 4.5
    * - ``cmd_decoder.o_reg_addr``, ``o_locked``
      - ``regs.i_addr``, ``i_cmd_locked``
      - 3.0
@@ -319,10 +336,18 @@ clock request) are constrained on that path to the sum of the two budgets
 less the period, so a chain of such units still fits in one period. For the
 pop, the EoC buffer's view leaves flops and has 2.4 ns, the event builder's
 path from ``i_ent_valid`` and ``i_ent`` to ``o_pop`` has
-9.1 + 9.4 - 12.5 = 6.0 ns for the head compare, the select and the pop count,
-and the buffer's pop input has 2.1 ns for the five-way selects that pick the
+9.1 + 9.3 - 12.5 = 5.9 ns for the head compare, the select and the pop count,
+and the buffer's pop input has 2.2 ns for the five-way selects that pick the
 next state of the ring's head, count and view flops and of the empty flag.
-That leaves 2.0 ns for the two wires. The EoC buffer's ``o_ent_valid`` and
+That leaves 2.0 ns for the two wires. The builder registers the trigger
+manager's allocation pointer before any use, so nothing but the view and the
+builder's own flops reaches the pop or the select's beat register. In the
+builder's layout of ``0a17bf3`` the pointer's path to the pop passed a
+0.66 ns hold delay cell, because the pop holds 0.6 ns while the pointer may
+change 0.2 ns after the edge, and it missed setup by 0.454 ns. The register
+costs seven flops and one cycle from a trigger's acceptance to the builder's
+first look at its event. The pop's 9.4 ns became 9.3 ns and the EoC buffer's
+pop input, which had missed by 0.118 ns at 2.1 ns, got the 0.1 ns. The EoC buffer's ``o_ent_valid`` and
 ``o_empty`` leave flops as well, so they are registered connections and drop
 out of the list above, but they keep the 2.4 ns of the view and the builder's
 ``i_ent_valid`` and ``i_eoc_empty`` the 9.1 ns of its view inputs, since they
@@ -355,14 +380,21 @@ input's 2.1 ns without the credit of that latency.
 Only the ordering fields of an entry (ITAGL, flag-only and segment end) reach
 the pop. The payload fields (gcol, qrow, hit map and ToT) still pass the view
 mux of the head flops and go to the builder's beat registers, so they get
-their own pair, 5.5 ns in the EoC buffer and 6.0 ns in the builder. The pair
-was 5.0 and 6.5 ns until the EoC buffer's last layout, where the payload
+their own pair, 7.0 ns in the EoC buffer and 4.5 ns in the builder. The pair
+was 5.0 and 6.5 ns until an earlier EoC buffer layout, where the payload
 needed 5.03 ns of its 5.0 ns after the hold delay of the view's 0.6 ns hold
 (a standalone OpenSTA read of the final parasitics, which no make target
 repeats), while in
 ``make unit-timing`` the builder's payload paths used 2.1 ns of their
-6.5 ns. The view's hold stays (`Minimum delays`_), so 0.5 ns of the pair
-moved to the EoC side. The SDC picks the payload bits of
+6.5 ns. It was then 5.5 and 6.0 ns. The payload passes the 12:1 mux of the
+head flops, so it holds much longer than the ordering fields. At the common
+0.5 ns minimum the builder's hold repair put two delay cells (1.25 ns) in
+front of the select's beat register, on the pins that the long path from
+the view ITAGLs also ends on, and that path missed setup by 0.318 ns. The
+payload now holds 1.4 ns in the EoC buffer and the builder assumes 1.3 ns
+(`Minimum delays`_), so the hold delay is placed behind the EoC buffer's
+mux instead. After the EoC buffer's global route that delay took the payload
+to 6.6 ns at the slow corner, so the pair became 7.0 and 4.5 ns. The SDC picks the payload bits of
 ``o_ent`` and ``i_ent`` by their offset in the 100-bit ``sby_entry_t``, so a
 change of that struct's field order must be carried into the SDC. The port
 budget check of ``make unit-timing`` counts each bus once, at the budget of

@@ -62,9 +62,9 @@ endif
 # pass was forced by GRT-0183 (heap underflow in 3D maze routing), which had
 # stopped the global router's antenna repair in one earlier layout. The EoC
 # buffer now repairs its antennas in global routing again, and the stock
-# hold repair runs once more after them (syn/pnr_grt_hold.tcl), so the last
-# hold repair follows the last antenna repair. A margin that covers the
-# reroute would only hide the order.
+# design and timing repairs run once more after them (syn/pnr_grt_hold.tcl),
+# so the last hold repair follows the last antenna repair. A margin that
+# covers the reroute would only hide the order.
 ifeq ($(SBY_UNIT),eoc_buffer)
 export POST_GLOBAL_ROUTE_TCL = $(SBY_ROOT)/syn/pnr_grt_hold.tcl
 endif

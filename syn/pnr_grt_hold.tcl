@@ -1,12 +1,16 @@
-# HOLD REPAIR AFTER THE ANTENNA REPAIR
-# The flow repairs hold on global-route parasitics before it repairs the
-# antennas, and the diodes and jumpers reroute the nets they sit on. The hold
-# repair therefore runs once more here, after the antenna repair, and the nets
-# it touches are routed again before the guides are written.
+# REPAIR AFTER THE ANTENNA REPAIR
+# The flow repairs the design and the timing on global-route parasitics before
+# it repairs the antennas, and the jumpers and diodes reroute the nets they sit
+# on. In the EoC buffer's layout a rerouted payload output was left behind a
+# one-drive gate with a 2.5 ns slew, and hold repaired before that reroute
+# had been lost on SRAM data pins. The flow's own design and timing repairs
+# therefore run once more here, after the antenna repair, and the nets they
+# touch are routed again before the guides are written.
 log_cmd estimate_parasitics -global_routing
 log_cmd global_route -start_incremental
-repair_timing_helper -hold
+repair_design_helper
+repair_timing_helper
 log_cmd detailed_placement
 log_cmd global_route -end_incremental \
-  -congestion_report_file $::env(REPORTS_DIR)/congestion_post_hold_after_antenna.rpt
+  -congestion_report_file $::env(REPORTS_DIR)/congestion_post_antenna_repair.rpt
 log_cmd estimate_parasitics -global_routing
