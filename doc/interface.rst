@@ -1131,9 +1131,8 @@ time, so nothing of ours is lost.
 
 Latency. On an idle chip (nothing of ours waiting, empty framers, lanes
 ready), a neighbor block on the port in cycle t is presented on a lane in
-the cycle below.
-
-LATENCY: to be filled from the design
+cycle t + 3. It is decided in t + 1, shown at the head of its FIFO and dealt
+in t + 2, and its framer presents it from t + 3.
 
 Power. Each input has two clock branches. The port branch (the port
 register and the input's state) runs while bit n of ``AGG_CTRL`` is set,

@@ -25,7 +25,10 @@ module sby_tb_cover
     input logic [       LANE_PORTS-1:0][sby_pkg::BLOCK_W-1:0] i_lane_data,
     input logic [       LANE_PORTS-1:0]                       i_lane_ctrl,
     input logic [       LANE_PORTS-1:0]                       i_lane_ready,
-    input logic [       LANE_PORTS-1:0]                       i_lane_pd
+    input logic [       LANE_PORTS-1:0]                       i_lane_pd,
+    input logic [       AGG_INPUTS-1:0]                       i_agg_valid,
+    input logic [       AGG_INPUTS-1:0][sby_pkg::BLOCK_W-1:0] i_agg_data,
+    input logic [       AGG_INPUTS-1:0]                       i_agg_ctrl
 );
 
   localparam longint NOMINAL_LATENCY = 2;
@@ -1213,6 +1216,7 @@ module sby_tb_cover
     monitor_command();
     monitor_reset();
     monitor_transactions();
+    monitor_aggregation();
     now++;
   end
 
@@ -1415,6 +1419,94 @@ module sby_tb_cover
 
   // The last stream is decoded when the test ends, after the last clock edge
   final monitor_transactions();
+
+  // AGGREGATION INPUT
+  // Filter outcomes are sampled at the input ports while the AGG_CTRL bit is
+  // set, and at the lanes for forwarded blocks. Drop reasons come from the
+  // scoreboard's walk of each input after its check, and the own share and
+  // the chip-ID-off drain from the dealt sequence.
+  typedef enum int {
+    AGG_IDLE_DROPPED,
+    AGG_DATA_FORWARDED,
+    AGG_READBACK_FORWARDED,
+    AGG_MARKER_FORWARDED,
+    AGG_TEST_START,
+    AGG_PATTERN_DROPPED,
+    AGG_UNKNOWN_COUNTED,
+    AGG_DROPPED_FULL,
+    AGG_DROPPED_CHIPID_OFF,
+    AGG_DROPPED_OUR_CHIP_ID,
+    AGG_DROPPED_TO_STREAM_START,
+    AGG_CUT,
+    AGG_OWN_SHARE,
+    AGG_CHIPID_OFF_DRAIN
+  } agg_case_e;
+
+  covergroup agg_cases_cg with function sample (agg_case_e kind, int input_number);
+    kind: coverpoint kind {
+      bins idle_dropped = {AGG_IDLE_DROPPED};
+      bins data_forwarded = {AGG_DATA_FORWARDED};
+      bins readback_forwarded = {AGG_READBACK_FORWARDED};
+      bins marker_forwarded = {AGG_MARKER_FORWARDED};
+      bins test_start = {AGG_TEST_START};
+      bins pattern_dropped = {AGG_PATTERN_DROPPED};
+      bins unknown_counted = {AGG_UNKNOWN_COUNTED};
+      bins dropped_full = {AGG_DROPPED_FULL};
+      bins dropped_chipid_off = {AGG_DROPPED_CHIPID_OFF};
+      bins dropped_our_chip_id = {AGG_DROPPED_OUR_CHIP_ID};
+      bins dropped_to_stream_start = {AGG_DROPPED_TO_STREAM_START};
+      bins cut = {AGG_CUT};
+      bins own_share = {AGG_OWN_SHARE};
+      bins chipid_off_drain = {AGG_CHIPID_OFF_DRAIN};
+    }
+    input_number: coverpoint input_number {
+      bins number[] = {[0 : AGG_INPUTS - 1]}; bins none = {-1};
+    }
+  endgroup
+
+  agg_cases_cg agg_cases = new();
+  bit agg_in_test[AGG_INPUTS];
+  int agg_drops_seen = 0;
+  int agg_data_seen = 0;
+  int agg_turns_seen = 0;
+  int agg_drain_seen = 0;
+
+  function automatic void monitor_aggregation();
+    logic [7:0] block_type;
+    int enables = sb.value_at(ADDR_AGG_CTRL, cycle);
+    for (int n = 0; n < AGG_INPUTS; n++) begin
+      if (!i_rst_n) agg_in_test[n] = 0;
+      if (!i_rst_n || !i_agg_valid[n] || !enables[n]) continue;
+      block_type = i_agg_data[n][63:56];
+      if (i_agg_ctrl[n]) begin
+        if (block_type == 8'(BLOCK_IDLE)) agg_cases.sample(AGG_IDLE_DROPPED, n);
+        else if (block_type == 8'(BLOCK_TEST_START)) begin
+          agg_cases.sample(AGG_TEST_START, n);
+          agg_in_test[n] = 1;
+        end else if (block_type == 8'(BLOCK_FORMAT)) agg_in_test[n] = 0;
+        else if (block_type != 8'(BLOCK_READBACK)) agg_cases.sample(AGG_UNKNOWN_COUNTED, n);
+      end else if (agg_in_test[n]) begin
+        agg_cases.sample(AGG_PATTERN_DROPPED, n);
+      end
+    end
+    for (int l = 0; l < LANE_PORTS; l++) begin
+      if (!i_rst_n || !i_lane_valid[l] || !i_lane_ready[l] || !i_lane_ctrl[l]) continue;
+      block_type = i_lane_data[l][63:56];
+      if (block_type == 8'(BLOCK_CUT)) agg_cases.sample(AGG_CUT, int'(i_lane_data[l][1:0]));
+      if (block_type[7:4] inside {4'h9, 4'hA, 4'hB} && block_type[3:0] == 4'(BLOCK_READBACK))
+        agg_cases.sample(AGG_READBACK_FORWARDED, int'(block_type[7:4]) - 9);
+      if (block_type[7:4] inside {4'h9, 4'hA, 4'hB} && block_type[3:0] == 4'(BLOCK_FORMAT))
+        agg_cases.sample(AGG_MARKER_FORWARDED, int'(block_type[7:4]) - 9);
+    end
+    for (; agg_drops_seen < sb.agg_drop_log.size(); agg_drops_seen++)
+    agg_cases.sample(agg_case_e'(int'(AGG_DROPPED_FULL) + sb.agg_drop_log[agg_drops_seen]), -1);
+    for (; agg_data_seen < reasm.agg_data_dealt; agg_data_seen++)
+    agg_cases.sample(AGG_DATA_FORWARDED, -1);
+    for (; agg_turns_seen < reasm.agg_own_turns; agg_turns_seen++)
+    agg_cases.sample(AGG_OWN_SHARE, -1);
+    for (; agg_drain_seen < reasm.agg_drain_blocks; agg_drain_seen++)
+    agg_cases.sample(AGG_CHIPID_OFF_DRAIN, -1);
+  endfunction
 
   // UNITS BUSY AT A CLEAR
   // Sampled in the cycle in which the units see the clear, from the

@@ -11,6 +11,16 @@ class sby_tb_reassembler;
   int readback_gap[$];  // per read-back block, data blocks dealt since the previous one
   int readback_data_index[$];  // per read-back block, data blocks dealt before it
 
+  // NEIGHBOR BLOCKS IN THE DEAL, KEPT ACROSS EPOCHS FOR THE COVER
+  int agg_run;  // neighbor blocks and cuts dealt since our last block
+  int agg_longest_run;
+  int agg_longest_inner_run;  // of those followed by a block of ours that is not a stream start
+  int agg_own_turns;  // blocks of ours dealt right after three neighbor blocks
+  int agg_data_dealt;
+  int agg_control_dealt[AGG_INPUTS];  // forwarded read-back blocks and markers
+  int agg_cuts[AGG_INPUTS];
+  int agg_drain_blocks;  // dealt with chip ID on in the deal and off in FORMAT
+
   function new();
     reset();
   endfunction
@@ -25,6 +35,7 @@ class sby_tb_reassembler;
     data_since_readback = 0;
     readback_gap.delete();
     readback_data_index.delete();
+    agg_run = 0;
   endfunction
 
   static function bit is_marker(bit [65:0] entry);
@@ -48,6 +59,11 @@ class sby_tb_reassembler;
           if (data[55:8] != '0)
             tb_fail($sformatf("lane %0d format marker %016h has stray bits", lane, data));
         end
+        BLOCK_CUT: begin
+          if (data[55:2] != '0 || data[1:0] >= 2'(AGG_INPUTS))
+            tb_fail($sformatf("lane %0d stream cut %016h", lane, data));
+        end
+        'h92, 'h93, 'hA2, 'hA3, 'hB2, 'hB3: ;
         default: tb_fail($sformatf("lane %0d control block of unknown type %016h", lane, data));
       endcase
     end
@@ -80,19 +96,60 @@ class sby_tb_reassembler;
 
       void'(lane_queue[next_lane].pop_front());
       next_lane = (next_lane + 1) % active_lanes;
-      if (entry[64]) begin
-        readbacks_seen++;
-        readback_gap.push_back(data_since_readback);
-        readback_data_index.push_back(data_seen);
-        data_since_readback = 0;
-        sb.on_readback(int'(entry[55:48]), int'(entry[47:32]), now,
-                       int'(entry[READBACK_SEL_W-1:0]));
-      end else begin
-        data_seen++;
-        data_since_readback++;
-        sb.data_block(entry[63:0], now);
-      end
+      deal(entry, now);
     end
+  endfunction
+
+  // Every dealt block goes to the C receiver when neighbors run. A data
+  // block is ours unless our deal carries chip IDs and its chip ID differs.
+  function void deal(bit [65:0] entry, longint now);
+    int code = 0;
+    bit ours;
+    if (sb.agg_receiver) code = sby_rx_block(int'(entry[64]), entry[63:0]);
+    ours = entry[64] ? entry[63:56] == 8'(BLOCK_READBACK) :
+        !(fmt.chipid_en && entry[62:61] != fmt.chip_id);
+    if (!ours) begin
+      neighbor_block(entry, code);
+      return;
+    end
+    if (agg_run == 3) agg_own_turns++;
+    if (!entry[64] && !entry[63] && agg_run > agg_longest_inner_run)
+      agg_longest_inner_run = agg_run;
+    agg_run = 0;
+    if (entry[64]) begin
+      readbacks_seen++;
+      readback_gap.push_back(data_since_readback);
+      readback_data_index.push_back(data_seen);
+      data_since_readback = 0;
+      sb.on_readback(int'(entry[55:48]), int'(entry[47:32]), now, int'(entry[READBACK_SEL_W-1:0]));
+    end else begin
+      data_seen++;
+      data_since_readback++;
+      sb.data_block(entry[63:0], now, sb.agg_receiver, code);
+    end
+  endfunction
+
+  function void neighbor_block(bit [65:0] entry, int code);
+    if (!sb.agg_receiver)
+      tb_fail($sformatf(
+              "%s block %016h of a neighbor dealt with no neighbor set up",
+              entry[64] ? "control" : "data",
+              entry[63:0]
+              ));
+    if (code < 0)
+      tb_fail($sformatf(
+              "C receiver rejects neighbor block %016h (ctrl %0d): code %0d, %s",
+              entry[63:0],
+              entry[64],
+              code,
+              sby_rx_message()
+              ));
+    if (!entry[64]) agg_data_dealt++;
+    else if (entry[63:56] == 8'(BLOCK_CUT)) agg_cuts[entry[1:0]]++;
+    else agg_control_dealt[int'(entry[63:60])-9]++;
+    agg_run++;
+    if (agg_run > agg_longest_run) agg_longest_run = agg_run;
+    if (fmt.chipid_en && (sb.shadow[ADDR_FORMAT] & 'h04) == 0) agg_drain_blocks++;
   endfunction
 
   function bit markers_ready();
@@ -115,6 +172,9 @@ class sby_tb_reassembler;
               ));
     for (int l = 0; l < active_lanes; l++) void'(lane_queue[l].pop_front());
     if (new_fmt.lane_code == 2'd3) tb_fail($sformatf("format marker %016h", entry[63:0]));
+    if (sb.agg_receiver && sby_rx_block(1, entry[63:0]) < 0)
+      tb_fail($sformatf(
+              "C receiver rejects our format marker %016h: %s", entry[63:0], sby_rx_message()));
     if (new_fmt == fmt) begin
       if (test_marker_sets >= link.stops)
         tb_fail($sformatf(

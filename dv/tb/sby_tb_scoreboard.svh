@@ -1,3 +1,144 @@
+// AGGREGATION INPUT
+localparam int AGG_INPUTS = 3;
+localparam int ADDR_AGG_CTRL = 'h24;
+localparam int ADDR_AGG_FORWARDED = 'h28;  // + n
+localparam int ADDR_AGG_DROPPED = 'h2C;  // + n
+localparam int ADDR_AGG_ERRORS = 'h30;  // + n
+localparam int BLOCK_CUT = 'h05;  // bits 1:0 the input
+localparam int AGG_COUNTER_MAX = 'hFFFF;
+
+// Reasons of a dropped neighbor block
+localparam int AGG_DROP_FULL = 0;  // no room, or anything else the ports cannot tell apart
+localparam int AGG_DROP_CHIPID_OFF = 1;  // FORMAT held chip ID off
+localparam int AGG_DROP_OUR_CHIP_ID = 2;  // a stream start with our chip ID
+localparam int AGG_DROP_TO_STREAM_START = 3;  // an earlier block of its stream was dropped
+
+// Forwarded type of a neighbor's read-back (2) or marker (3) on input n
+function automatic int agg_forwarded_type(int n, int neighbor_type);
+  return 'h80 + 16 * (n + 1) + neighbor_type;
+endfunction
+
+// C NEIGHBOR CHIPS, FORWARDING CHECK AND RECEIVER
+import "DPI-C" function void sby_nb_init(
+  input int n,
+  input int seed,
+  input int chip_id,
+  input int format
+);
+import "DPI-C" function void sby_nb_workload(
+  input int n,
+  input real occupancy,
+  input int events_per_stream,
+  input int hit_limit,
+  input real trigger_rate
+);
+import "DPI-C" function void sby_nb_cluster_sizes_clear(input int n);
+import "DPI-C" function void sby_nb_cluster_size_add(
+  input int n,
+  input int size
+);
+import "DPI-C" function void sby_nb_traffic(
+  input int n,
+  input real gap_rate,
+  input real readback_rate,
+  input real format_rate,
+  input real test_rate
+);
+import "DPI-C" function void sby_nb_trigger(input int n);
+import "DPI-C" function void sby_nb_set_format(
+  input int n,
+  input int format
+);
+import "DPI-C" function void sby_nb_readback(
+  input int n,
+  input int addr,
+  input int data
+);
+import "DPI-C" function void sby_nb_link_test(
+  input int n,
+  input int code,
+  input int word,
+  input int length
+);
+import "DPI-C" function void sby_nb_cycle(
+  input int n,
+  input longint cycle,
+  output int valid,
+  output bit [63:0] data,
+  output int ctrl
+);
+import "DPI-C" function int sby_nb_num_sent(input int n);
+import "DPI-C" function int sby_nb_get_sent(
+  input int n,
+  input int index,
+  output bit [63:0] data,
+  output longint cycle
+);
+import "DPI-C" function int sby_nb_sent_index(
+  input int n,
+  input longint cycle
+);
+import "DPI-C" function int sby_nb_num_idle(input int n);
+import "DPI-C" function int sby_nb_format(input int n);
+import "DPI-C" function int sby_nb_refused(input int n);
+import "DPI-C" function int sby_nb_num_streams(input int n);
+import "DPI-C" function int sby_nb_num_events(input int n);
+import "DPI-C" function int sby_agg_filter(
+  input int agg_input,
+  input int ctrl,
+  input bit [63:0] block,
+  output bit [63:0] out
+);
+import "DPI-C" function void sby_agg_period_add(
+  input longint set_cycle,
+  input longint clear_cycle
+);
+import "DPI-C" function int sby_agg_check(
+  input int n,
+  input int agg_input,
+  input longint set_cycle,
+  input longint clear_cycle,
+  output int forwarded,
+  output int missing,
+  output int uncertain,
+  output int errors,
+  output int cuts
+);
+import "DPI-C" function int sby_agg_compare_events(
+  input int n,
+  input int agg_input,
+  output int streams,
+  output int events
+);
+import "DPI-C" function int sby_agg_stream_fate(
+  input int n,
+  input int s
+);
+import "DPI-C" function string sby_agg_message();
+import "DPI-C" function void sby_rx_reset();
+import "DPI-C" function void sby_rx_format(
+  input int chip,
+  input int format
+);
+import "DPI-C" function int sby_rx_block(
+  input int ctrl,
+  input bit [63:0] block
+);
+import "DPI-C" function void sby_rx_flush();
+import "DPI-C" function int sby_rx_num_events(input int chip);
+import "DPI-C" function int sby_rx_num_streams(input int chip);
+import "DPI-C" function int sby_rx_dec_errors(input int chip);
+import "DPI-C" function int sby_rx_num_seen(input int agg_input);
+import "DPI-C" function int sby_rx_get_seen(
+  input int agg_input,
+  input int index,
+  output bit [63:0] block
+);
+import "DPI-C" function int sby_rx_num_cuts(input int agg_input);
+import "DPI-C" function int sby_rx_unfiled();
+import "DPI-C" function int sby_rx_errors();
+import "DPI-C" function string sby_rx_message();
+
 class sby_tb_scoreboard;
   typedef struct {
     int tag;
@@ -110,6 +251,11 @@ class sby_tb_scoreboard;
   longint pulse_to_lane_max;  // over every epoch
   string pulse_to_lane_where;
 
+  // AGGREGATION INPUT
+  bit agg_receiver;  // every dealt block goes to the C receiver, which splits it by chip
+  bit agg_used[AGG_INPUTS];  // neighbor model n feeds input n
+  int agg_drop_log[$];  // reason of every dropped neighbor block checked, kept for the cover
+
   // TRUNCATED EVENTS IN CHECK ORDER, KEPT ACROSS EPOCHS FOR THE COVER
   sby_tb_trigger checked_truncated[$];
   bit checked_after_tag[$];
@@ -149,6 +295,7 @@ class sby_tb_scoreboard;
     shadow[ADDR_SELF_TRIG] = 'hFF00;
     shadow[ADDR_SELF_TRIG_DELAY] = 128;
     shadow[ADDR_SELF_TRIG_DEAD] = 16;
+    shadow[ADDR_AGG_CTRL] = 0;
     value_from.delete();
     value_held.delete();
     foreach (shadow[addr]) begin
@@ -162,7 +309,8 @@ class sby_tb_scoreboard;
     hist_sel_seen.delete();
     hist_data_seen.delete();
     sby_hist_reset();
-    sby_dec_reset();
+    if (agg_receiver) sby_rx_reset();
+    else sby_dec_reset();
     set_format(RESET_FORMAT);
     st_reset();
   endfunction
@@ -197,6 +345,7 @@ class sby_tb_scoreboard;
   function void set_format(sby_tb_format_t fmt);
     dec_format = fmt;
     sby_dec_format_ts(int'(fmt.tree), int'(fmt.tot_en), int'(fmt.chipid_en), int'(fmt.ts_en));
+    if (agg_receiver) sby_rx_format(0, int'(fmt));
   endfunction
 
   // FORMAT holds TIMESTAMP in bit 5, the marker in bit 7
@@ -236,6 +385,7 @@ class sby_tb_scoreboard;
       return (word < ST_DELAY_MIN) ? ST_DELAY_MIN : (word > ST_DELAY_MAX) ? ST_DELAY_MAX : word;
       ADDR_SELF_TRIG_DEAD:
       return (word < ST_DEAD_MIN) ? ST_DEAD_MIN : (word > ST_DEAD_MAX) ? ST_DEAD_MAX : word;
+      ADDR_AGG_CTRL: return word & 'h7;
       default: return 0;
     endcase
   endfunction
@@ -273,6 +423,9 @@ class sby_tb_scoreboard;
     if (addr == ADDR_TIMESTAMP) return ts_of(cycle + 1);
     if (addr >= ADDR_TRIG_ACCEPTED && addr <= ADDR_CHIP_STATUS) return -1;
     if (addr inside {ADDR_HIST_ADDR, ADDR_HIST_DATA, ADDR_HIST_STATUS, ADDR_HIST_REGIONS})
+      return -1;
+    if (addr >= ADDR_AGG_FORWARDED && addr < ADDR_AGG_ERRORS + AGG_INPUTS &&
+        (addr & 3) < AGG_INPUTS)
       return -1;
     return 0;
   endfunction
@@ -628,12 +781,12 @@ class sby_tb_scoreboard;
   endfunction
 
   // DATA BLOCKS IN DEALT ORDER
-  function void data_block(bit [63:0] data, longint now);
-    int code;
+  // With neighbors the C receiver has already decoded the block and gives its code.
+  function void data_block(bit [63:0] data, longint now, bit decoded = 0, int code = 0);
     blocks.push_back(data);
     block_format.push_back(dec_format);
     block_cycle.push_back(now);
-    code = sby_dec_block(data);
+    if (!decoded) code = sby_dec_block(data);
     if (code < 0)
       tb_fail($sformatf(
               "C decoder rejects data block %0d (%016h, %s): code %0d",
@@ -1288,7 +1441,9 @@ class sby_tb_scoreboard;
     event_done.delete();
     event_truncated.delete();
     event_regions.delete();
-    if (final_check) sby_dec_flush();
+    if (final_check && agg_receiver) sby_rx_flush();
+    else if (final_check) sby_dec_flush();
+    if (!final_check && agg_receiver) agg_epoch_check();
     num_streams = sby_dec_num_streams();
     for (int s = 0; s < num_streams; s++) begin
       check_stream(s, ev, blk, num_events, num_blocks);
@@ -1333,5 +1488,85 @@ class sby_tb_scoreboard;
                 allowed_read_drops
                 ));
     end
+  endfunction
+
+  // AGGREGATION INPUT
+  // Enable periods of input n: the first cycle in which AGG_CTRL holds bit n
+  // set, and the first in which it holds it clear (-1 while set)
+  function void agg_periods(int n, ref longint set_cycle[$], ref longint clear_cycle[$]);
+    bit on = 0;
+    bit bit_n;
+    set_cycle.delete();
+    clear_cycle.delete();
+    foreach (value_from[ADDR_AGG_CTRL][i]) begin
+      bit_n = value_held[ADDR_AGG_CTRL][i][n];
+      if (bit_n && !on) begin
+        set_cycle.push_back(value_from[ADDR_AGG_CTRL][i]);
+        clear_cycle.push_back(-1);
+      end
+      if (!bit_n && on) clear_cycle[clear_cycle.size()-1] = value_from[ADDR_AGG_CTRL][i];
+      on = bit_n;
+    end
+  endfunction
+
+  // A reset loses what the FIFOs and framers held, so an epoch that a reset
+  // ends only has to show each input's blocks in their sent order, as
+  // forwarded, with nothing invented.
+  function void agg_epoch_check();
+    longint set_cycle[$];
+    longint clear_cycle[$];
+    int seen_count;
+    int next_seen;
+    int seen_ctrl;
+    int sent_ctrl;
+    int kind;
+    bit [63:0] seen;
+    bit [63:0] sent;
+    bit [63:0] forwarded;
+    longint at;
+    for (int n = 0; n < AGG_INPUTS; n++) begin
+      if (!agg_used[n]) continue;
+      agg_periods(n, set_cycle, clear_cycle);
+      seen_count = sby_rx_num_seen(n);
+      next_seen  = 0;
+      if (set_cycle.size() > 0) begin
+        for (
+            int i = sby_nb_sent_index(n, set_cycle[0]);
+            i < sby_nb_num_sent(n) && next_seen < seen_count;
+            i++
+        ) begin
+          seen_ctrl = sby_rx_get_seen(n, next_seen, seen);
+          while (seen_ctrl == 1 && seen[63:56] == 8'(BLOCK_CUT) && next_seen < seen_count) begin
+            agg_expect_cut(n, seen);
+            next_seen++;
+            if (next_seen < seen_count) seen_ctrl = sby_rx_get_seen(n, next_seen, seen);
+          end
+          if (next_seen >= seen_count) break;
+          sent_ctrl = sby_nb_get_sent(n, i, sent, at);
+          kind = sby_agg_filter(n, sent_ctrl, sent, forwarded);
+          if ((kind == 1 || kind == 2) && forwarded == seen && (seen_ctrl == 1) == (kind == 2))
+            next_seen++;
+        end
+      end
+      while (next_seen < seen_count && sby_rx_get_seen(n, next_seen, seen) == 1 &&
+             seen[63:56] == 8'(BLOCK_CUT)) begin
+        agg_expect_cut(n, seen);
+        next_seen++;
+      end
+      if (next_seen != seen_count)
+        tb_fail($sformatf(
+                "input %0d: dealt block %0d of %0d before the reset (%016h) is not one that neighbor %0d sent in an enable period, in order",
+                n,
+                next_seen,
+                seen_count,
+                seen,
+                n
+                ));
+    end
+  endfunction
+
+  function void agg_expect_cut(int n, bit [63:0] block);
+    if (block != {8'(BLOCK_CUT), 54'h0, 2'(n)})
+      tb_fail($sformatf("input %0d: stream cut %016h", n, block));
   endfunction
 endclass

@@ -32,6 +32,9 @@ module tb_top;
   logic [NUM_LANES-1:0] lane_ctrl;
   logic [NUM_LANES-1:0] lane_ready;
   logic [NUM_LANES-1:0] lane_pd;
+  logic [NUM_AGG-1:0] agg_valid;
+  logic [NUM_AGG-1:0][BLOCK_W-1:0] agg_data;
+  logic [NUM_AGG-1:0] agg_ctrl;
 
   // CLOCK AND SAMPLING STROBE
   initial begin
@@ -79,7 +82,10 @@ module tb_top;
       .o_lane_data      (lane_data),
       .o_lane_ctrl      (lane_ctrl),
       .i_lane_ready     (lane_ready),
-      .o_lane_pd        (lane_pd)
+      .o_lane_pd        (lane_pd),
+      .i_agg_valid      (agg_valid),
+      .i_agg_data       (agg_data),
+      .i_agg_ctrl       (agg_ctrl)
   );
 
   // MODELS
@@ -132,6 +138,11 @@ module tb_top;
 
   sby_tb_tests u_tests (.i_clk(clk));
 
+  // Neighbor chips live with the tests, which start and stop them
+  assign agg_valid = u_tests.agg_valid;
+  assign agg_data  = u_tests.agg_data;
+  assign agg_ctrl  = u_tests.agg_ctrl;
+
   sby_tb_cover u_cover (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -156,7 +167,10 @@ module tb_top;
       .i_lane_data     (lane_data),
       .i_lane_ctrl     (lane_ctrl),
       .i_lane_ready    (lane_ready),
-      .i_lane_pd       (lane_pd)
+      .i_lane_pd       (lane_pd),
+      .i_agg_valid     (agg_valid),
+      .i_agg_data      (agg_data),
+      .i_agg_ctrl      (agg_ctrl)
   );
 
   // OUTPUTS DURING RESET
