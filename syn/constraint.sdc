@@ -301,18 +301,24 @@ dict for {name budget} $unit_payload {
 # so a lower view minimum would put hold delay on the pop path, and the view's
 # ordering fields keep their 0.6 ns hold although they now leave flops. The EoC
 # buffer's pop input then needs no hold buffers behind it, where at 0.2 ns the
-# repair left the ring's count at -0.11 ns.
+# repair left the ring's count at -0.11 ns. In the builder's layout of
+# bd61a2d the view's 0.5 ns still put three hold delay cells (2.2 ns at the
+# slow corner) on the select's segment-end register, whose short paths from
+# the view valids kept -0.07 ns of raw hold without them, and that register
+# missed setup by 0.26 ns. The view now holds 0.9 ns and the builder assumes
+# 0.8 ns, since the view's flops see about 0.5 ns of clock latency at the
+# fast corner in the EoC buffer's layout.
 set port_min_delays {
   sby_eoc_buffer {
     i_pop 0.5
-    o_ent_valid 0.6
-    o_ent 0.6
-    o_empty 0.6
+    o_ent_valid 0.9
+    o_ent 0.9
+    o_empty 0.9
   }
   sby_event_builder {
-    i_ent_valid 0.5
-    i_ent 0.5
-    i_eoc_empty 0.5
+    i_ent_valid 0.8
+    i_ent 0.8
+    i_eoc_empty 0.8
     o_pop 0.6
   }
 }
