@@ -5,7 +5,8 @@ detector chip, written in SystemVerilog for IHP SG13G2 at 80 MHz. It takes
 triggers on an 8-bit command port, reads the triggered regions from 48
 core-column buses in 8 groups, builds events in trigger order, encodes them
 with plain or binary-tree hit maps and ToT, packs the streams into 64-bit
-blocks and deals them over one to four 1.28 Gb/s lanes.
+blocks and deals them over one to four 1.28 Gb/s lanes, merged with the
+blocks of up to three neighbor chips.
 
 ```
  i_hit_or ─► self_trigger ──┐       timestamp (free-running) ─► trigger_mgr, regs
@@ -28,9 +29,10 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
                │   tot_packer ─► stream_assembler ─► block_splitter
                │                                          │
                └─ read-back ──────────► lane_distributor ◄┘
-                                              │
+                                              │  ▲
+                                              │  └── 3 x agg_input ◄─ i_agg (neighbor lanes)
                           lanes 0..3 ◄─ 4 x lane_framer + link_pattern
- power_ctrl: one clock gate per branch (29 branches)
+ power_ctrl: one clock gate per branch (35 branches)
  status_capture: status events registered on the free-running clock
 ```
 
@@ -70,6 +72,19 @@ blocks and deals them over one to four 1.28 Gb/s lanes.
   loaded by `TIMESTAMP`. Every event records the count of its pulse (or of
   the crossing a trigger command selects) in the trigger table, and
   `FORMAT.TIMESTAMP` puts it into the stream after each event's tag.
+- An aggregation input for up to three neighbor chips of this design, each
+  on one of its own lanes (`i_agg_valid`, `i_agg_data`, `i_agg_ctrl`). Each
+  input drops idle blocks, forwards data blocks and, under a type byte of
+  its own, the neighbor's read-back blocks and format markers, drops a
+  neighbor link test, and waits after reset or an enable rise for a
+  read-back or marker and then a stream start. An eight-block FIFO per input
+  feeds the deal ahead of our own blocks, round robin over the inputs, with
+  one of our blocks in every four while ours wait. A neighbor stream that
+  meets a full FIFO is dropped to its next start, and one whose head was
+  forwarded ends with a stream-cut control block. Neighbor blocks are dealt
+  only while our format has chip ID, and a format change that turns it off
+  deals them first. `AGG_CTRL` enables each input, and `AGG_FORWARDED`,
+  `AGG_DROPPED` and `AGG_ERRORS` count per input.
 - A ToT histogram for calibration: for each region of a 256-region window
   set by `HIST_FIRST`, 16 saturating 12-bit counters of the ToT values of
   the hit pixels that leave in the stream, counted while `HIST_CTRL.ENABLE`
@@ -309,7 +324,8 @@ The formal checks, with their kind, size and depth:
 | self-trigger unit | `prove` unbounded (k-induction, depth 2) against a reference built from the ports and a shift register of candidates: the candidate rule with its dead time, exactly one request per candidate exactly in its due cycle and in order, none without a candidate, nothing left after a clearing write or reset, the tag; `spacing` bounded at depth 40 (past two rings): requests at least the dead time apart; `cover` at depth 40 | 32-bit ring for `prove` and `cover`, 16-bit for `spacing` |
 | timestamp counter | `prove` unbounded (pdr) with upsets in one copy, `cover` at depth 8 | full |
 | TMR register | `prove` unbounded (pdr), `cover` at depth 8 | full |
-| lane distributor | `prove` and `readback` unbounded (pdr), `readback` including a format change that reaches the new deal within 5 cycles in which the framers it needs show ready; `track` unbounded (k-induction, depth 3), `cover` at depth 24 | full |
+| lane distributor | `prove` and `readback` unbounded (pdr), with the three neighbor sources as free inputs: our data and read-back blocks in order, none lost or duplicated, each input's followed block dealt once and in order, no neighbor block dealt while the deal has chip ID off, every waiting neighbor block and owed cut dealt before the markers of a chip-ID-off change, and one of our blocks dealt within four deals while ours wait; `readback` also includes a format change that reaches the new deal within 5 cycles in which the framers it needs show ready and no neighbor block is dealt; `track` unbounded (k-induction, depth 3), `cover` at depth 24 | full |
+| aggregation input | `prove` unbounded (pdr): forwarded blocks leave the FIFO in arrival order, none duplicated or invented, a cut only after a forwarded prefix whose next block was dropped, at most one cut per stream, none after a stream whose first block was dropped, no data before the start rule is met, no FIFO overflow, and the counts and clock request against a reference in the harness; `cover` at depth 24 (a cut, a neighbor link test, a full FIFO) | FIFO of 4 entries, input 1, both branches on one clock; at 8 entries pdr did not finish in 25 minutes and bmc found nothing to depth 16 (not in `make formal`) |
 | command decoder | `prove` unbounded (pdr), `cover` at depth 12 | full |
 | EoC buffer | `bmc` bounded at depth 9 | full |
 | EoC buffer | `deep_order` and `deep_rest` bounded at depth 11, past the SRAM round trip (step 10); `overflow` and `overflow_no_trunc` bounded at depth 14 and 16, with real drops; covers at depth 12 and 14 | 4 rows, 2 flag rows, 3 ring entries |
@@ -614,8 +630,37 @@ or a weakness found, with its reason. No test is in
 - `.ci/run` installs missing tools with apt, but sby, eqy and slang are not
   Debian packages, so a machine without them stops with "required tool ...
   is not available".
-- Later work from the requirements is not built: the aggregation input,
-  parity on the EoC buffers and a fine-time field.
+- Later work from the requirements is not built: parity on the EoC buffers
+  and a fine-time field.
+- The aggregation input's unbounded proof runs at a FIFO of four entries
+  with input 1 only. At eight entries pdr did not finish in 25 minutes and
+  bmc found nothing to depth 16, which is not part of `make formal`. The
+  harness's reference for the counts and the clock request was written from
+  the same rules as the RTL, and the unit's clock-request assertions hold
+  only vacuously in gated simulation, so they are checked in the proof
+  alone.
+- After reset our format has chip ID off, so the deal is closed to
+  neighbors. A `FORMAT` write that turns chip ID on opens it only when one
+  stream of ours has passed, so software sends a trigger after enabling
+  chip ID. Blocks that arrive before that are dropped and counted.
+- A neighbor format marker dropped at a full FIFO leaves the receiver
+  decoding that neighbor in its old format until the next marker gets
+  through. The C model flags such streams and does not compare their
+  contents. A neighbor reset in mid-stream leaves its open stream forwarded
+  without a cut, since the input sees no drop.
+- With its enable cleared while it forwards a stream, an input keeps its
+  port branch on until the neighbor's next stream start, indefinitely if the
+  neighbor falls silent. A cut that becomes owed after a chip-ID-off drain
+  waits in its FIFO and keeps the distributor's branch clocked for as long
+  as our format has chip ID off. If our chip ID changes while chip ID stays
+  on, blocks already in the FIFOs were checked against the old ID.
+- The testbench checks each input's forwarded blocks by value and in order
+  against the C model, so it cannot check the round robin between inputs,
+  which is not visible at the ports. Outcomes that depend on FIFO room near
+  a clear with a cut owed are bounded, not predicted: `AGG_DROPPED` must lie
+  between the blocks missing and that plus the blocks whose fate the clear
+  left open. A reset epoch gets an order check only. The own share is
+  asserted in `top_agg_share_one_lane` and printed by the others.
 - The histogram's formal checks run at 2 rows and 2-bit counters. The
   unbounded proof rests on twelve invariants that name the unit's registers,
   so a rename must be carried into the harness and the bind. In simulation
