@@ -63,8 +63,8 @@ must be at least the receiver's input minimum plus the skew allowance.
      - 0.1 ns
    * - EoC view to event builder (``o_ent_valid``, ``o_ent``, ``o_empty`` to
        ``i_ent_valid``, ``i_ent``, ``i_eoc_empty``)
-     - 0.6 ns
-     - 0.5 ns
+     - 0.9 ns
+     - 0.8 ns
      - 0.1 ns
    * - event builder's pop to EoC buffer (``o_pop`` to ``i_pop``)
      - 0.6 ns
@@ -76,8 +76,14 @@ must be at least the receiver's input minimum plus the skew allowance.
      - 1.3 ns
      - 0.1 ns
 
-With the view holding 0.6 ns, the event builder's view inputs (about 400
-bits per group) can assume 0.5 ns and need no hold buffers. The builder's pop
+With the view holding 0.9 ns, the event builder's view inputs (about 400
+bits per group) can assume 0.8 ns and need no hold buffers. The pair was
+0.6 and 0.5 ns until the builder's layout of ``bd61a2d``, where the hold
+repair put three delay cells (2.2 ns at the slow corner) on the select's
+segment-end register, whose short paths from the view valids kept -0.07 ns
+of raw hold at the fast corner without them, and that register then missed
+setup by 0.26 ns. The view's ordering fields leave flops, so their hold is
+the EoC buffer's clock latency and clock-to-output time. The builder's pop
 follows the view through the select, so it holds 0.6 ns as well. In the EoC
 buffer's layout at the default pair, the hold repair could not add delay
 behind the pop input without breaking the setup of the same path (then
