@@ -5,7 +5,9 @@ set input_min_delay 0.2
 set skew_allowance 0.1
 set wire_margin 1.0
 
-create_clock -name i_clk -period $clk_period [get_ports i_clk]
+# The aggregation input takes two gated branches of the one clock, its port
+# branch and its FIFO branch, so both of its clock ports carry i_clk.
+create_clock -name i_clk -period $clk_period [get_ports -quiet {i_clk i_port_clk i_fifo_clk}]
 
 # PORT DELAYS
 # The column buses and the serializers are on the same die and clock, so about a
