@@ -283,8 +283,9 @@ dict for {name budget} $unit_budgets {
 # 5.03 ns of its 5.0 ns after the hold delay of the view's 0.6 ns hold, while
 # the builder used 2.1 ns of its 6.5 ns in make unit-timing. The payload's
 # longer hold below puts two or three delay cells behind the EoC buffer's mux
-# (6.6 ns to the port after its global route at 1.29 ns of clock latency), so
-# the EoC side gets 7.0 ns and the builder 4.5 ns. The offsets follow sby_entry_t, 100 bits with
+# (6.6 ns to the port after its global route at 1.29 ns of clock latency), and
+# at 7.0 ns the hold repair stopped short of the hold where the delay would
+# break setup, so the EoC side gets 7.5 ns and the builder 4.0 ns. The offsets follow sby_entry_t, 100 bits with
 # seg_end at bit 0, the payload at bits 1 to 91, flag_only at 92 and the ITAGL
 # at 93 to 99.
 set entry_width 100
@@ -292,10 +293,10 @@ set entry_payload_first 1
 set entry_payload_last 91
 set entry_payload_budgets {
   sby_eoc_buffer {
-    o_ent 7.0
+    o_ent 7.5
   }
   sby_event_builder {
-    i_ent 4.5
+    i_ent 4.0
   }
 }
 set unit_payload [expr {[dict exists $entry_payload_budgets $design] ? [dict get $entry_payload_budgets $design] : {}}]
@@ -335,11 +336,14 @@ dict for {name budget} $unit_payload {
 # slow corner) on the select's segment-end register, whose short paths from
 # the view valids kept -0.07 ns of raw hold without them, and that register
 # missed setup by 0.26 ns. The view now holds 0.9 ns and the builder assumes
-# 0.8 ns, since the view's flops see about 0.5 ns of clock latency at the
-# fast corner in the EoC buffer's layout.
+# 0.8 ns. The builder's pop then follows the view at about 0.9 ns, so it
+# holds 0.7 ns and the EoC buffer's pop input assumes 0.6 ns: at 0.5 ns, with
+# the ring's clock 0.38 to 0.43 ns late at the fast corner, the EoC buffer's
+# repair put a 0.63 ns delay cell on the pop's path to the ring's count, which
+# then missed setup by 0.08 ns.
 set port_min_delays {
   sby_eoc_buffer {
-    i_pop 0.5
+    i_pop 0.6
     o_ent_valid 0.9
     o_ent 0.9
     o_empty 0.9
@@ -348,7 +352,7 @@ set port_min_delays {
     i_ent_valid 0.8
     i_ent 0.8
     i_eoc_empty 0.8
-    o_pop 0.6
+    o_pop 0.7
   }
 }
 set unit_min_delays [expr {[dict exists $port_min_delays $design] ? [dict get $port_min_delays $design] : {}}]
@@ -370,15 +374,17 @@ dict for {name value} $unit_min_delays {
 # 0.5 ns minimum the builder's hold repair put 1.25 ns of delay cells in front
 # of the select's beat register, on the same pins as the long path from the
 # view ITAGLs through the walks, and that path missed setup by 0.318 ns. The
-# payload gets a 1.4 ns hold in the EoC buffer and a 1.3 ns minimum in the
+# payload gets a 1.2 ns hold in the EoC buffer and a 1.1 ns minimum in the
 # builder, so any hold delay is placed behind the EoC buffer's mux, whose
-# payload outputs have 7.0 ns, and none on the builder's beat register.
+# payload outputs have 7.5 ns, and none on the builder's beat register. At
+# 1.4 ns the EoC buffer's layout left the payload holding 1.20 ns at the fast
+# corner.
 set entry_payload_min_delays {
   sby_eoc_buffer {
-    o_ent 1.4
+    o_ent 1.2
   }
   sby_event_builder {
-    i_ent 1.3
+    i_ent 1.1
   }
 }
 set unit_payload_min [expr {[dict exists $entry_payload_min_delays $design] ? [dict get $entry_payload_min_delays $design] : {}}]

@@ -6,6 +6,10 @@
 # had been lost on SRAM data pins. The flow's own design and timing repairs
 # therefore run once more here, after the antenna repair, and the nets they
 # touch are routed again before the guides are written.
+# The antennas are repaired again with a 30 % margin on the ratios first,
+# because the detailed router found 39 more on the real wires and its diodes
+# and reroute again came after the last hold repair.
+log_cmd repair_antennas -ratio_margin 30 -iterations 5
 log_cmd estimate_parasitics -global_routing
 log_cmd global_route -start_incremental
 repair_design_helper
