@@ -190,7 +190,10 @@ module sby_tb_cover
       bins self_trig_delay = {sby_pkg::REG_SELF_TRIG_DELAY};
       bins self_trig_dead = {sby_pkg::REG_SELF_TRIG_DEAD};
       bins timestamp = {sby_pkg::REG_TIMESTAMP};
-      bins unmapped = {'h0A, 'h0F, 'h1B, 'h1E, ['h24 : 'hFF]};
+      bins agg_counters = {[sby_pkg::REG_AGG_FORWARDED : sby_pkg::REG_AGG_FORWARDED + 2],
+                           [sby_pkg::REG_AGG_DROPPED : sby_pkg::REG_AGG_DROPPED + 2],
+                           [sby_pkg::REG_AGG_ERRORS : sby_pkg::REG_AGG_ERRORS + 2]};
+      bins unmapped = {'h0A, 'h0F, 'h1B, 'h1E, ['h25 : 'h27], 'h2B, 'h2F, ['h33 : 'hFF]};
     }
     written: coverpoint address iff (write) {
       bins format = {ADDR_FORMAT};
@@ -222,7 +225,8 @@ module sby_tb_cover
       bins self_trig_delay = {sby_pkg::REG_SELF_TRIG_DELAY};
       bins self_trig_dead = {sby_pkg::REG_SELF_TRIG_DEAD};
       bins timestamp = {sby_pkg::REG_TIMESTAMP};
-      bins unmapped = {'h0A, 'h0F, 'h1B, 'h1E, ['h24 : 'hFF]};
+      bins agg_ctrl = {sby_pkg::REG_AGG_CTRL};
+      bins unmapped = {'h0A, 'h0F, 'h1B, 'h1E, ['h25 : 'h27], 'h2B, 'h2F, ['h33 : 'hFF]};
     }
   endgroup
 
@@ -260,6 +264,9 @@ module sby_tb_cover
       bins seu_corrected = {ADDR_SEU_CORRECTED};
       bins readback_dropped = {ADDR_READBACK_DROPPED};
       bins hist_regions = {sby_pkg::REG_HIST_REGIONS};
+      bins agg_forwarded = {[sby_pkg::REG_AGG_FORWARDED : sby_pkg::REG_AGG_FORWARDED + 2]};
+      bins agg_dropped = {[sby_pkg::REG_AGG_DROPPED : sby_pkg::REG_AGG_DROPPED + 2]};
+      bins agg_errors = {[sby_pkg::REG_AGG_ERRORS : sby_pkg::REG_AGG_ERRORS + 2]};
     }
     saturated: coverpoint value iff (address inside {[ADDR_TRIG_ACCEPTED : ADDR_READBACK_DROPPED]}) {
       bins any_counter = {COUNTER_SATURATED};

@@ -333,7 +333,7 @@ module sby_tb_tests (
   task automatic test_regs();
     /*verilator no_inline_task*/
     int reset_values[int];
-    int unmapped[] = '{'h0A, 'h0F, 'h1B, 'h1E, 'h24, 'h7F, 'h80, 'hFF};
+    int unmapped[] = '{'h0A, 'h0F, 'h1B, 'h1E, 'h25, 'h2B, 'h2F, 'h33, 'h7F, 'h80, 'hFF};
     int data;
     int burst[] = '{'h00, 'h01, 'h02, 'h03, 'h04, 'h05, 'h06, 'h07, 'h1F, 'h1A};
 
@@ -369,7 +369,17 @@ module sby_tb_tests (
         'h1F: 'h5B01,
         'h20: 'hFF00,
         'h21: 128,
-        'h22: 16
+        'h22: 16,
+        'h24: 0,
+        'h28: 0,
+        'h29: 0,
+        'h2A: 0,
+        'h2C: 0,
+        'h2D: 0,
+        'h2E: 0,
+        'h30: 0,
+        'h31: 0,
+        'h32: 0
     };
     foreach (reset_values[a]) reg_expect(a, reset_values[a], "after reset");
     foreach (unmapped[i]) reg_expect(unmapped[i], 0, "unmapped");
