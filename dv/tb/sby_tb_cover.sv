@@ -1485,13 +1485,15 @@ module sby_tb_cover
       if (!i_rst_n) agg_in_test[n] = 0;
       if (!i_rst_n || !i_agg_valid[n] || !enables[n]) continue;
       block_type = i_agg_data[n][63:56];
+      // The package's type codes, not this module's block kinds of the same names
       if (i_agg_ctrl[n]) begin
-        if (block_type == 8'(BLOCK_IDLE)) agg_cases.sample(AGG_IDLE_DROPPED, n);
-        else if (block_type == 8'(BLOCK_TEST_START)) begin
+        if (block_type == 8'(sby_tb_pkg::BLOCK_IDLE)) agg_cases.sample(AGG_IDLE_DROPPED, n);
+        else if (block_type == 8'(sby_tb_pkg::BLOCK_TEST_START)) begin
           agg_cases.sample(AGG_TEST_START, n);
           agg_in_test[n] = 1;
-        end else if (block_type == 8'(BLOCK_FORMAT)) agg_in_test[n] = 0;
-        else if (block_type != 8'(BLOCK_READBACK)) agg_cases.sample(AGG_UNKNOWN_COUNTED, n);
+        end else if (block_type == 8'(sby_tb_pkg::BLOCK_FORMAT)) agg_in_test[n] = 0;
+        else if (block_type != 8'(sby_tb_pkg::BLOCK_READBACK))
+          agg_cases.sample(AGG_UNKNOWN_COUNTED, n);
       end else if (agg_in_test[n]) begin
         agg_cases.sample(AGG_PATTERN_DROPPED, n);
       end
@@ -1500,11 +1502,19 @@ module sby_tb_cover
       if (!i_rst_n || !i_lane_valid[l] || !i_lane_ready[l] || !i_lane_ctrl[l]) continue;
       block_type = i_lane_data[l][63:56];
       if (block_type == 8'(BLOCK_CUT)) agg_cases.sample(AGG_CUT, int'(i_lane_data[l][1:0]));
-      if (block_type[7:4] inside {4'h9, 4'hA, 4'hB} && block_type[3:0] == 4'(BLOCK_READBACK))
+      if (block_type[7:4] inside {4'h9, 4'hA, 4'hB} &&
+          block_type[3:0] == 4'(sby_tb_pkg::BLOCK_READBACK))
         agg_cases.sample(AGG_READBACK_FORWARDED, int'(block_type[7:4]) - 9);
-      if (block_type[7:4] inside {4'h9, 4'hA, 4'hB} && block_type[3:0] == 4'(BLOCK_FORMAT))
+      if (block_type[7:4] inside {4'h9, 4'hA, 4'hB} &&
+          block_type[3:0] == 4'(sby_tb_pkg::BLOCK_FORMAT))
         agg_cases.sample(AGG_MARKER_FORWARDED, int'(block_type[7:4]) - 9);
     end
+    sample_agg_logs();
+  endfunction
+
+  // The scoreboard logs the drops when it checks an input at the end of a
+  // test, after the last clock edge, so the logs are read once more then.
+  function automatic void sample_agg_logs();
     for (; agg_drops_seen < sb.agg_drop_log.size(); agg_drops_seen++)
     agg_cases.sample(agg_case_e'(int'(AGG_DROPPED_FULL) + sb.agg_drop_log[agg_drops_seen]), -1);
     for (; agg_data_seen < reasm.agg_data_dealt; agg_data_seen++)
@@ -1514,6 +1524,8 @@ module sby_tb_cover
     for (; agg_drain_seen < reasm.agg_drain_blocks; agg_drain_seen++)
     agg_cases.sample(AGG_CHIPID_OFF_DRAIN, -1);
   endfunction
+
+  final sample_agg_logs();
 
   // UNITS BUSY AT A CLEAR
   // Sampled in the cycle in which the units see the clear, from the
