@@ -1496,6 +1496,11 @@ module sby_tb_cover
           agg_cases.sample(AGG_UNKNOWN_COUNTED, n);
       end else if (agg_in_test[n]) begin
         agg_cases.sample(AGG_PATTERN_DROPPED, n);
+      end else if (i_agg_data[n][63] && reasm.fmt.chipid_en &&
+                   i_agg_data[n][62:61] == reasm.fmt.chip_id) begin
+        // A neighbor's own streams never carry our chip ID, so only the
+        // tests' injected ones land here.
+        agg_cases.sample(AGG_DROPPED_OUR_CHIP_ID, n);
       end
     end
     for (int l = 0; l < LANE_PORTS; l++) begin

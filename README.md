@@ -146,23 +146,27 @@ testbenches.
 | Payload utilization, four lanes, 1e-3, one cluster size at a time, binary tree | 89.2 % (size 1, phi) and 90.1 % (size 1, eta); along eta 94.0 to 96.8 % for sizes 2 to 10; along phi 98.3 to 98.4 % (sizes 2 to 10) | reported | `make test` (`top_utilization_single_sizes`) |
 | Column readout pace, 1e-3 random clusters, 8 windows of 32 triggers every 3 cycles | 13.40 cycles per event and group, against 15.29 for 3 + regions + columns with hits; no event more than 1 cycle over its own figure | each event within its figure + 2 cycles | `make test` (`top_readout_pace`) |
 | Encoder rate, four lanes, binary tree, ToT off, clusters of 2 to 10, builder backlog waiting | 2.96 regions per cycle along eta, 2.73 along phi (the output held the encoder in 31 % of the phi window) | at least 2.0 | `make test` (`top_encoder_rate`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE clear | 3.58 % of 38,695 flops (the 162 flops on the free-running clock, the status capture and the timestamp counter among them, count in every cycle) | at most 15 % | `make test` (`top_power_low_occ`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes, histogram ENABLE clear | 3.58 % of 38,695 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE set | 3.62 % of 38,695 flops (the histogram's branch on 1.2 % of the time) | reported | `make test` (`top_hist_power_enabled`) |
-| Clock-enabled flops, self-triggered mode, 1e-6, a self-trigger every 77.7 cycles | 7.32 % of 38,695 flops | reported | `make test` (`top_st_power_low_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE clear | 3.52 % of 40,676 flops (the 171 flops on the free-running clock, the status capture and the timestamp counter among them, count in every cycle; the builder's branch now wakes for one cycle at each allocation to load the select's pointer register) | at most 15 % | `make test` (`top_power_low_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes, histogram ENABLE clear | 3.52 % of 40,676 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE set | 3.56 % of 40,676 flops | reported | `make test` (`top_hist_power_enabled`) |
+| Clock-enabled flops, self-triggered mode, 1e-6, a self-trigger every 77.7 cycles | 7.08 % of 40,676 flops | reported | `make test` (`top_st_power_low_occ`) |
 | Self-triggered mode, one pulse on an idle chip, `SELF_TRIG_DELAY` 171 | strobe exactly 171 cycles after each pulse, first block taken 198 to 204 cycles after the pulse (27 to 33 after the strobe) | strobe at the pulse plus the delay | `make test` (`top_st_single_pulse`) |
 | Longest pulse-to-lane time of a self-triggered event | 2,761 cycles (`top_st_cmd_refused`), 2,722 with random clusters at one lane | within 32,768 cycles | `make test` (every `top_st_` test prints its own) |
+| Three neighbors at full rate on four lanes, our chip at 1e-3 with triggers at saturation | no cut and no block dropped: 3,712, 5,832 and 8,632 neighbor blocks forwarded, 512 neighbor events and our 100 events (15,064 hits) reproduced, 1,101 of our triggers refused and counted in `TRIG_REFUSED`; one of our blocks after at most three neighbor blocks while ours waited | no cut, every chip's hits reproduced | `make test` (`top_agg_full_rate_1e3`) |
+| Two full-rate neighbors on one lane | 34 and 44 streams cut, `AGG_DROPPED` 429 and 430 as the C model counts them, every block of our streams dealt after exactly three neighbor blocks, a read answered 15 cycles after its command and the `LANES` write taken; on four lanes no drop | as specified | `make test` (`top_agg_share_one_lane`) |
+| Neighbor block from input port to lane on an idle chip | 3 cycles on every input, one and four lanes, read-back and data blocks, at each serializer phase | 3 cycles, as the specification states | `make test` (`top_agg_latency_idle`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, aggregation | 3.403 % of 40,676 without neighbor traffic, 3.390 % with busy neighbor ports and every enable clear (the six branches off throughout), 4.213 % with three inputs enabled and neighbors at 1e-6 (same window and stimulus for the three) | not above the figure without neighbors when every enable is clear | `make test` (`top_agg_power`) |
 | Payload utilization, four lanes, histogram ENABLE set | 98.3 % plain and 97.8 % binary tree at 1e-3 random clusters with the window at region 0; 64.2 % with the calibration workload (256 regions of the window in every event), where the histogram's one region every two cycles holds the readout to 0.500 regions of the window per cycle | reported | `make test` (`top_hist_utilization_enabled`) |
 | ToT histogram, regions per cycle into a full window | 0.496 (seed 1, 170 regions in 343 cycles, every gap between counts 2 cycles) | one region every two cycles | `make test` (`unit_tot_hist`) |
 | ToT histogram against the C model, all 4,096 counters, `HIST_REGIONS` and `SATURATED` | no mismatch in the 28 `top_hist_` tests of seed 1 and the lane change of seed 3 (random clusters with the window at 0, in the middle and at 8960, calibration at one and four lanes, ToT off, hit limit, saturation, window edges, read-back drops, clears, resets, link test and lane change in a scan, and a `HIST_REGIONS` write, an `ENABLE` fall, a `HIST_FIRST` write and a `CLEAR` swept cycle by cycle over the counting of 13 regions); about 320,000 checks per seed of the unit test | no mismatch | `make test` (`top_hist_*`, `unit_tot_hist`) |
 | `HIST_DATA` read back-to-back (one every 3 cycles), one lane | 1,020 of 4,096 reads dropped and counted in `READBACK_DROPPED`, every block filed by its row and bin, the missing counters read again; 2,843 of 4,096 dropped behind a data backlog | every counter read, none misfiled | `make test` (`top_hist_read_back_to_back`, `top_hist_read_backlog`) |
 | Registers' clock request | leaves flops: every term of `o_clk_req` is a flop in the registers or in the unit that drives it. With the self-triggered mode's terms the OR tree is six gates deep, so the request has 6.0 ns (5.0 ns missed by 0.086 ns in layout from `i_status_any`); `sby_regs` +1.134 ns after sizing on `i_addr` to `o_hist_rd` | from flops | `make unit-timing`, `make pnr` |
-| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 31.2 % of 38,695 flops | none | `make test` (`top_power_high_occ`) |
+| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 29.8 % of 40,676 flops | none | `make test` (`top_power_high_occ`) |
 | Link test start and stop on an idle chip, one and four lanes, each test lane of four setups | test-start block presented in S + 2 on every test lane; marker in T + 2 on a lane without a pattern, and in the cycle after the pattern block presented in T + 1 is taken on a test lane (T + 2 to T + 5); the distributor's clock off before the write | S + 2 and T + 1, as the specification states | `make test` (`top_link_start_stop_idle`) |
 | Link pattern blocks checked block by block against the model, codes 1 to 7 on one, two and four lanes with serializer stalls | 2,119, 4,302 and 8,749 blocks, at least 301 per code and lane, no mismatch | no mismatch | `make test` (`top_link_patterns_one_lane`, `_two_lanes`, `_four_lanes`) |
 | Injected bit errors counted against the model | 3 and 2 flips on two lanes, two writes on a held lane merged into one, none outside a test; 7, 6, 6 and 7 flips on four lanes with held serializers | as the model predicts | `make test` (`top_link_inject`, `top_link_inject_held`) |
 | Empty-event latency after a stop while a test lane outside the format is held for 3,431 cycles | 27 cycles | at most 64 | `make test` (`top_link_outside_format`) |
-| Clock-enabled flops during a four-lane PRBS31 test, 1e-6, 1 MHz triggers | 43.6 % of 38,695 flops (81 triggers accepted, 251 refused, because nothing leaves during a test and the stages behind the stopped deal hold data) | none | `make test` (`top_link_power_prbs31`) |
+| Clock-enabled flops during a four-lane PRBS31 test, 1e-6, 1 MHz triggers | 41.6 % of 40,676 flops (81 triggers accepted, 251 refused, because nothing leaves during a test and the stages behind the stopped deal hold data) | none | `make test` (`top_link_power_prbs31`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-6 | tree smaller at all 4 points (40 events with hits per point) | tree never larger | `make test` (`top_tree_vs_plain_low_occ`) |
@@ -170,7 +174,7 @@ testbenches.
 | Lane-count change 4 to 1 and 1 to 4 with 64 in flight | `IN_FLIGHT` reads 64 on both sides of the LANES write, a trigger between them refused, every hit reassembled after 30 % serializer stalls | 64 in flight | `make test` (`top_lane_change_64`) |
 | Units busy at a clear with 40 in flight | 15 of 15 units busy in at least one of 21 clears; every event in flight left as a prefix with the marker or as tag and marker, in order | every unit | `make test` (`top_clear_busy_units`) |
 | Overflow of a 576-region segment behind a held builder | 396 regions kept, EOC_OVERFLOW +180, as predicted from the specified capacity | as specified | `make test` (`top_eoc_overflow_held`) |
-| Event builder, regions per cycle, mixed segments, views refilled at once | 3.93 to 3.94 over seeds 1 to 3 (3.04 to 3.08 when each group refills two entries per cycle, as the EoC buffer does) | well above 2.3 | `make test` (`unit_event_builder`) |
+| Event builder, regions per cycle, mixed segments, views refilled at once | 3.94 over seeds 1 to 3 (2.95 to 3.08 when each group refills two entries per cycle, as the EoC buffer does, since the select sees each allocation a cycle later) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
 | Line and branch coverage of the RTL (Verilator's points) | 99.8 % (474 of 475 lines, 533 of 534 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
@@ -178,13 +182,13 @@ testbenches.
 | Planted faults | 57 of 61 killed, 3 proved equivalent and 1 waived, none survived (28 rows of the first draw, 10 over the link test lines, 10 over the histogram, the registers' new lines, the status capture and the top's fork, 12 over the self-triggered mode and 1 over the select's per-start slot decode). M25 left the table when the select line it planted was replaced. M06 is proved equivalent by Yosys `equiv_induct`, M31 and M54 by eqy, and M53 is waived | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
 | Formal checks | 42 of 42 tasks pass (13 unbounded proofs, 14 bounded at depth 4 to 40, 15 covers), the self-trigger unit's three tasks and the timestamp counter's two among them | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 20.0 minutes on the 8 cores with no other heavy job (lint 9 s, elab 5 s, test 753 s, mutants 269 s, formal 144 s, coverage 18 s), 295 passed, 0 failed. Not timed on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
-| Whole block: cells, flops, area | 290,797 cells, 35,104 flops, 7.09 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
-| Event builder and the eight EoC buffers (without SRAM) | 134,476 cells (24,848 and 109,628), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
+| Whole block: cells, flops, area | 300,457 cells, 37,085 flops, 7.29 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
+| Event builder and the eight EoC buffers (without SRAM) | 134,548 cells (24,920 and 109,628), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (27,841 buffers), before placement | +3.83 ns (column status ITAGL to abort), no failing endpoint, reset +5.37 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
-| Triplicated flops left after synthesis | 5,085 = 3 x 1,695 protected bits (the timestamp table's 1,024 bits, the counter's 16 and the self-triggered registers' 28 among them) | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 18 of 18 units, from +0.274 ns (EoC buffer, pop to the registered empty flag, with the SRAM's slow Liberty) to +5.82 ns (block splitter). Next are the lane distributor at +0.51 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +1.215 ns on its path from the view to the pop (+1.056 ns before the next event's slots were decoded per start, +1.263 ns on the release candidate before the timestamp field), the self-trigger unit +5.75 ns, the timestamp counter +1.16 ns, the trigger manager +1.29 ns, the ToT histogram +1.71 ns (to its ready output) and the registers +1.13 ns (address to the histogram read strobe). Before sizing, with the reset cut, the EoC buffer shows +0.161 ns on the same path, the event builder +0.658 ns, and the other 16 units +0.57 to +5.81 ns | at least 0 | `make unit-timing` |
-| Connections through logic on both sides of a unit boundary | 58, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake among them) | all | `make unit-timing` |
-| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 138 connections, 134 at 0.3 ns hold and 0.2 ns minimum, 4 between the EoC view and the event builder (view, valids, empty flag and pop) at 0.6 and 0.5 ns, all hold | all | `make unit-timing` |
+| Triplicated flops left after synthesis | 5,094 = 3 x 1,698 protected bits (the timestamp table's 1,024 bits, the counter's 16, the self-triggered registers' 28 and `AGG_CTRL`'s 3 among them) | 3 per bit | `make synth` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 19 of 19 units, from +0.374 ns (EoC buffer, pop to the ring, with the SRAM's slow Liberty) to +5.82 ns (block splitter). Next are the lane distributor at +0.52 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +0.980 ns on its path from the view to the pop, the aggregation input +1.31 ns (FIFO head to `o_data`), the self-trigger unit +5.75 ns, the timestamp counter +1.16 ns, the trigger manager +1.29 ns, the ToT histogram +1.71 ns and the registers +1.29 ns. Before sizing, with the reset cut, the EoC buffer shows +0.261 ns, the event builder +0.751 ns, and the other 17 units +0.57 to +5.81 ns | at least 0 | `make unit-timing` |
+| Connections through logic on both sides of a unit boundary | 67, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake and the aggregation inputs' FIFO heads, pops and count strobes among them). The check counts each bus once at its ordering fields' budget, so the EoC view's payload pair (7.5 and 4.0 ns) is summed in the SDC alone | all | `make unit-timing` |
+| Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 154 connections, 150 at 0.3 ns hold and 0.2 ns minimum, the EoC view's ordering fields, valids and empty flag at 0.9 and 0.8 ns and the builder's pop at 0.7 and 0.6 ns, all hold. The view's payload pair (1.2 and 1.1 ns) is set by bit in the SDC and not seen by the check, which reads each bus once | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` (with the upsets of the timestamp counter and table) pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 7.15 mW at 1e-6 and 1 MHz triggers (6.18 sequential, 0.52 combinational, 0.45 clock, 0.01 SRAM), 50.6 mW at 1e-3 (38.5, 8.87, 2.85, 0.40), 100 % of 1,034,990 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: on the current RTL and SDC the eight-group event builder misses slow-corner setup by 0.454 ns (from `i_alloc_ptr` to its pop, behind a hold delay cell) and by 0.318 ns on its beat register, and the EoC buffer misses by 0.118 ns on its pop input and by 0.034 and 0.136 ns of hold on SRAM data pins; every other unit passes (tables below, known issues) | every unit passes | `make pnr` |
