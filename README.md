@@ -184,7 +184,7 @@ testbenches.
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 20.0 minutes on the 8 cores with no other heavy job (lint 9 s, elab 5 s, test 753 s, mutants 269 s, formal 144 s, coverage 18 s), 295 passed, 0 failed. Not timed on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 300,457 cells, 37,085 flops, 7.29 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 134,548 cells (24,920 and 109,628), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (27,841 buffers), before placement | +3.83 ns (column status ITAGL to abort), no failing endpoint, reset +5.37 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (28,943 buffers), before placement | +3.89 ns (column beat ITAGL to abort), no failing endpoint, reset +5.26 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 5,094 = 3 x 1,698 protected bits (the timestamp table's 1,024 bits, the counter's 16, the self-triggered registers' 28 and `AGG_CTRL`'s 3 among them) | 3 per bit | `make synth` |
 | Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 19 of 19 units, from +0.374 ns (EoC buffer, pop to the ring, with the SRAM's slow Liberty) to +5.82 ns (block splitter). Next are the lane distributor at +0.52 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +0.980 ns on its path from the view to the pop, the aggregation input +1.31 ns (FIFO head to `o_data`), the self-trigger unit +5.75 ns, the timestamp counter +1.16 ns, the trigger manager +1.29 ns, the ToT histogram +1.71 ns and the registers +1.29 ns. Before sizing, with the reset cut, the EoC buffer shows +0.261 ns, the event builder +0.751 ns, and the other 17 units +0.57 to +5.81 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 67, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake and the aggregation inputs' FIFO heads, pops and count strobes among them). The check counts each bus once at its ordering fields' budget, so the EoC view's payload pair (7.5 and 4.0 ns) is summed in the SDC alone | all | `make unit-timing` |
