@@ -193,28 +193,29 @@ testbenches.
 | Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 7.15 mW at 1e-6 and 1 MHz triggers (6.18 sequential, 0.52 combinational, 0.45 clock, 0.01 SRAM), 50.6 mW at 1e-3 (38.5, 8.87, 2.85, 0.40), 100 % of 1,034,990 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: on the current RTL and SDC the eight-group event builder misses slow-corner setup by 0.454 ns (from `i_alloc_ptr` to its pop, behind a hold delay cell) and by 0.318 ns on its beat register, and the EoC buffer misses by 0.118 ns on its pop input and by 0.034 and 0.136 ns of hold on SRAM data pins; every other unit passes (tables below, known issues) | every unit passes | `make pnr` |
 
-The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `0a17bf3`, and the RTL commits after it only reformat `sby_top`, reword comments, drop an unused package constant and remove the select's slot position of the next event, which nothing but an assertion read after `0a17bf3` (`select_equiv.sh` finds the select unchanged at two and eight groups). `make netlist-sim` and `make power` read its netlist.
+The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `395584e`, whose `rtl/` tree is that of `9f913ca` and of every later commit, and `make netlist-sim` and `make power` read its netlist.
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
-| EoC buffer (without its SRAM) | 8 | 109,628 | 37.7 % | 16,472 | 1,862,291 |
-| stream assembler | 1 | 45,701 | 15.7 % | 2,540 | 579,198 |
-| trigger manager (with the timestamp table) | 1 | 35,298 | 12.1 % | 4,667 | 642,193 |
-| event builder | 1 | 24,848 | 8.5 % | 1,669 | 302,138 |
-| column sequencer | 8 | 21,320 | 7.3 % | 1,712 | 292,968 |
-| skid buffer | 4 | 10,391 | 3.6 % | 2,570 | 208,442 |
-| ToT histogram (without its SRAM) | 1 | 9,665 | 3.3 % | 1,231 | 155,698 |
-| lane framer (with its pattern generator) | 4 | 7,897 | 2.7 % | 812 | 116,596 |
+| EoC buffer (without its SRAM) | 8 | 109,628 | 36.5 % | 16,472 | 1,862,291 |
+| stream assembler | 1 | 45,701 | 15.2 % | 2,540 | 579,198 |
+| trigger manager (with the timestamp table) | 1 | 35,298 | 11.7 % | 4,667 | 642,195 |
+| event builder | 1 | 24,920 | 8.3 % | 1,676 | 304,928 |
+| column sequencer | 8 | 20,690 | 6.9 % | 1,712 | 300,357 |
+| skid buffer | 4 | 10,391 | 3.5 % | 2,570 | 208,442 |
+| ToT histogram (without its SRAM) | 1 | 10,052 | 3.3 % | 1,231 | 159,691 |
+| aggregation input | 3 | 8,038 | 2.7 % | 1,806 | 161,850 |
+| lane framer (with its pattern generator) | 4 | 7,897 | 2.6 % | 812 | 116,596 |
 | self-trigger unit | 1 | 6,791 | 2.3 % | 1,099 | 114,873 |
-| ToT packer | 1 | 5,927 | 2.0 % | 614 | 88,567 |
-| hit-map encoder | 1 | 5,200 | 1.8 % | 658 | 82,594 |
-| registers | 1 | 5,132 | 1.8 % | 589 | 77,747 |
-| lane distributor | 1 | 1,463 | 0.5 % | 235 | 26,414 |
+| registers | 1 | 6,166 | 2.1 % | 742 | 93,383 |
+| ToT packer | 1 | 6,030 | 2.0 % | 614 | 89,056 |
+| hit-map encoder | 1 | 5,320 | 1.8 % | 658 | 84,080 |
+| lane distributor | 1 | 1,959 | 0.7 % | 241 | 30,180 |
 | block splitter | 1 | 535 | 0.2 % | 73 | 8,347 |
 | timestamp counter | 1 | 501 | 0.2 % | 48 | 6,831 |
+| status capture | 1 | 214 | 0.1 % | 87 | 5,583 |
 | command decoder | 1 | 203 | 0.1 % | 37 | 3,638 |
-| status capture | 1 | 193 | 0.1 % | 78 | 5,002 |
-| power controller | 1 | 92 | 0.0 % | 0 | 1,433 |
+| power controller | 1 | 111 | 0.0 % | 0 | 1,765 |
 
 The EoC buffers now hold most of the cells. Each keeps the 12 entries that
 the builder reads in a ring with four 12:1 view muxes, where the builder
