@@ -191,9 +191,9 @@ testbenches.
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 154 connections, 150 at 0.3 ns hold and 0.2 ns minimum, the EoC view's ordering fields, valids and empty flag at 0.9 and 0.8 ns and the builder's pop at 0.7 and 0.6 ns, all hold. The view's payload pair (1.2 and 1.1 ns) is set by bit in the SDC and not seen by the check, which reads each bus once | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` (with the upsets of the timestamp counter and table) pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 7.15 mW at 1e-6 and 1 MHz triggers (6.18 sequential, 0.52 combinational, 0.45 clock, 0.01 SRAM), 50.6 mW at 1e-3 (38.5, 8.87, 2.85, 0.40), 100 % of 1,034,990 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: on the current RTL and SDC the eight-group event builder misses slow-corner setup by 0.454 ns (from `i_alloc_ptr` to its pop, behind a hold delay cell) and by 0.318 ns on its beat register, and the EoC buffer misses by 0.118 ns on its pop input and by 0.034 and 0.136 ns of hold on SRAM data pins; every other unit passes (tables below, known issues) | every unit passes | `make pnr` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the event builder misses slow setup by 0.072 ns (view ITAGL to its beat register) and the EoC buffer by 0.061 ns on its pop input and 0.276 ns of fast hold on its view; the aggregation input, lane distributor, registers, power controller and status capture pass on the current RTL, and every other unit keeps its passing row (tables below, known issues) | every unit passes | `make pnr` |
 
-The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `395584e`, whose `rtl/` tree is that of `9f913ca` and of every later commit, and `make netlist-sim` and `make power` read its netlist.
+The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `395584e`, whose `rtl/` tree is that of `9f913ca` and of every later commit. `make netlist-sim` and `make power` were not run to the end on this netlist, so their rows give the earlier one.
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
@@ -285,6 +285,26 @@ changed:
 | status capture | 534 | 130 | +3.206 | +0.293 | +3.991 | +0.069 | 4 min | cd96305 | da13b136 | 0.1 | pass |
 | lane distributor | 2,421 | 250 | +0.402 | +0.256 | +0.799 | +0.073 | 20 min | cd96305 | da13b136 | 0.2 | pass |
 
+The layouts of the select's pointer register and of the aggregation input
+(the `rtl/` tree of `bd61a2d` for the builder and the EoC buffer, whose
+files the aggregation input did not change, and of `9f913ca` for the rest):
+
+| unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time | RTL | SDC | hold margin | verdict |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| event builder, eight column groups | 30,895 | 1,790 | -0.072 | +0.462 | +1.484 | +0.187 | 1 h 43 | bd61a2d | 88d475a7 | 0.2 | FAIL, view ITAGL to the select's beat register with no hold delay cell on it; the first layout of the register (30,813 cells, SDC 3b8e96ba) missed by 0.257 ns behind three hold delay cells on the segment-end register, which the view's 0.8 ns minimum removed |
+| EoC buffer, three SRAM macros | 21,103 | 1,320 | -0.061 | +0.194 | +1.374 | -0.276 | 1 h 34 | 9f913ca | 182c4b2c | 0.2, SRAM pins 0.45 | FAIL, `i_pop` to the ring's view flops, and the view's 0.9 ns hold at the fast corner on an ITAGL bit; the first layout on this plan (21,435 cells, SDC e988d8d8) missed by 0.077 ns (pop behind a 0.63 ns hold cell) and 0.200 ns of payload hold; two more were stopped after their global routes (-0.10 and -0.06 ns on the payload) |
+| aggregation input | 3,733 | 350 | +0.443 | +0.449 | +1.964 | +0.175 | 26 min | 9f913ca | 182c4b2c | 0.2 | pass |
+| lane distributor (third source) | 2,949 | 270 | +0.293 | +0.278 | +0.738 | +0.120 | 37 min | 9f913ca | 182c4b2c | 0.2 | pass |
+| registers (aggregation registers and counters) | 6,936 | 460 | +0.185 | +0.453 | +1.256 | +0.107 | 44 min | 9f913ca | 182c4b2c | 0.2 | pass |
+| power controller (35 branches) | 238 | 130 | +0.235 | +0.371 | +0.693 | +0.260 | 1 min | 9f913ca | 182c4b2c | 0.2 | pass |
+| status capture | 592 | 130 | +3.140 | +0.315 | +3.968 | +0.071 | 4 min | 9f913ca | 182c4b2c | 0.1 | pass |
+
+The builder's global route used 12.8 % and the EoC buffer's 10.9 % of the
+routing resources, with no overflow. In the EoC buffer's layout the global
+router's antenna repair ran without GRT-0183 and left no violation, but the
+detailed router still found some on the real wires, so diodes came after the
+last hold repair again.
+
 Their global routes were read before detailed routing and had no overflow
 (trigger manager 10.9 %, stream assembler 9.4 %, event builder 12.3 %,
 registers 11.2 % of the routing resources).
@@ -359,27 +379,28 @@ distributor property to its twin.
 
 ## Release 1.0
 
-Release 1.0 is not declared, because two units of the release candidate
-miss their layout (known issues). The candidate is `a6ea4b2`, whose RTL is
-that of `775780d`: the event builder's select forms the next event's walk
-for every start beside the head walk, so its pop waits for one walk. These
-were run on it:
+Release 1.0 is not declared, because the event builder and the EoC buffer
+still miss their layouts on the current plan (known issues). Since the last
+candidate the select registers the allocation pointer (`bd61a2d`), and the
+SDC gives the EoC view, its payload and the builder's pop new minimum-delay
+pairs and budgets, so that no hold delay lands on the select's paths. The
+EoC buffer repairs its antennas in global routing with the flow's repairs
+after them (`syn/pnr_grt_hold.tcl`). These were run on the current RTL
+(`rtl/` of `9f913ca`, the select's change and the aggregation input):
 
 | check | result |
 |---|---|
-| `.ci/run` on a clean clone, empty HOME | 240 passed, 0 failed |
-| `dv/formal/event_builder/select_equiv.sh 4b704dc`, the new select against the one it replaces | equivalent at two and eight groups, under the EoC view's rules |
-| `make unit-timing` | 16 of 16 units met, the event builder +1.263 ns after sizing on view to pop |
-| `make synth` | 249,541 cells, 27 macros, +3.77 ns before placement |
-| `make netlist-sim` | reset from X and three top tests pass on the netlist |
-| `make power` | 5.87 mW at 1e-6, 49.7 mW at 1e-3 |
-| `make pnr` | the hit-map encoder passes on the candidate's SDC, the event builder misses by 0.163 ns and the EoC buffer by 0.118 ns of setup and 0.136 ns of hold; every other unit keeps its passing row, since its RTL and budgets have not changed |
+| `make unit-timing` | 19 of 19 units met, 67 connections through logic and 154 minimum-delay pairs ok |
+| `make synth` | 300,457 cells, 27 macros, +3.89 ns before placement |
+| the select's proofs (`dv/formal/event_builder`, five tasks) | pass |
+| `make netlist-sim`, `make power` | not run to the end in this change (the netlist build had not finished), so the figures above them are those of the earlier netlist |
+| `make pnr` | the aggregation input, lane distributor, registers, power controller and status capture pass; the event builder misses by 0.072 ns and the EoC buffer by 0.061 ns of setup and 0.276 ns of fast hold; every other unit keeps its passing row, since its RTL and budgets have not changed |
 
 Against "all features, no known data corruption or hang": every feature of
-the first release, the link test patterns and the ToT histogram are built
-and tested at the top, and no known issue below is a data corruption or a
-hang. The layout misses are the only items that stand against the release.
-The self-triggered mode landed after the candidate and is not part of it.
+the first release, the link test patterns, the ToT histogram, the
+self-triggered mode and the aggregation input are built and tested at the
+top, and no known issue below is a data corruption or a hang. The layout
+misses are the items that stand against the release.
 
 ## Known issues
 
@@ -387,39 +408,25 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass, so release 1.0 is not declared (see
-  "Release 1.0" above). Two units miss:
-  - The event builder at eight column groups (RTL 0a17bf3, 31,427 cells,
-    1,790 um core, no router DRC violation, 1 h 54 on three threads)
-    misses slow-corner setup by 0.454 ns against the current SDC
-    `da13b136`, with hold +0.454 and +0.188 ns and fast setup +1.322 ns.
-    Its path from `i_alloc_ptr` to `o_pop` passes a 0.66 ns hold delay cell,
-    which the hold repair put there because the pop holds 0.6 ns while the
-    pointer may change 0.2 ns after the edge. With the pointer's 9.5 ns of
-    the layout's SDC it kept +0.35 ns, and the pointer now has 8.7 ns so that
-    the trigger manager passes. Against the layout's own SDC the worst path
-    (-0.318 ns) runs from a view ITAGL through the head walk, the late choice
-    of the next walk's start and the region AND-OR to the select's beat
-    register, and ends on two hold delay cells (1.25 ns) for the payload's
-    short path from the view. Without them it would keep about +0.93 ns.
-    The add after the late choice that failed on the release candidate
-    (-0.163 ns, RTL 775780d, SDC fcd143b5) is gone, and the view-to-pop loop
-    keeps +0.15 ns. This is the second layout of the new select, so the miss
-    is listed. The next step is a minimum-delay pair (0.6 ns hold, 0.5 ns
-    input minimum) on the trigger manager's pointers and a larger minimum on
-    the view's payload fields, so that the repair puts no delay on these
-    register and pop paths, then a third layout.
-  - The EoC buffer (RTL 765137a, unchanged, 20,054 cells, 1 h 31 on two
-    threads) misses slow setup by 0.118 ns on its pop input (`i_pop` to the
-    ring's count) and hold by 0.034 ns (slow) and 0.136 ns (fast) on SRAM
-    data pins, against `fcd143b5` and again against `da13b136`. Its
-    antennas are repaired after detailed routing (`syn/pnr_config.mk`), so
-    the diodes and the reroute come after the last hold repair. Its runs
-    gave -0.27 ns and -0.33 ns with hold met and one did not finish, so it
-    is past two attempts. The builder's side of the loop keeps +1.215 ns in
-    `make unit-timing` but only +0.15 ns in its layout, so moving budget
-    from the builder's 6.0 ns to the pop input's 2.1 ns needs the builder's
-    layout to gain first.
+- Layout. `make pnr` does not pass, so release 1.0 is not declared. On the
+  plan of a registered allocation pointer and minimum-delay pairs that keep
+  hold delay off the select, both units are past two layouts:
+  - The event builder misses slow setup by 0.072 ns from a view ITAGL to
+    the select's beat register (SDC `88d475a7`), with no hold delay cell on
+    the path. Its first layout on the plan missed by 0.257 ns.
+  - The EoC buffer misses slow setup by 0.061 ns from `i_pop` to the ring's
+    view flops and fast hold by 0.276 ns on the view's 0.9 ns hold of an
+    ITAGL bit (SDC `182c4b2c`). Its first layout missed by 0.077 ns and by
+    0.200 ns of payload hold. The view's hold and the pop's setup pull on
+    the same flops, so no minimum-delay pair keeps both.
+  The next step is the registered boundary between the builder and the EoC
+  buffer (`o_pop` from a flop, applied a cycle later, the select skipping the
+  entries it took), not another budget move. The trigger manager's pointer
+  budgets were not given back room, because its layout could not run beside
+  these two.
+- `make netlist-sim` and `make power` were not run to the end on the
+  current netlist, so their figures in the table above are those of the
+  netlist before the aggregation input.
 - The trigger manager's layout passes with +0.106 ns only after two budget
   moves toward it. Its table with the timestamps gives a 1,530 um core and
   about 1.05 ns of clock latency at the slow corner, which counts against
