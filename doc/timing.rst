@@ -136,9 +136,10 @@ order had been forced by GRT-0183 (a heap underflow in the global router's
 buffer now repairs its antennas in global routing again, and the flow's own
 hold repair runs once more after them (``syn/pnr_grt_hold.tcl``, set in
 ``syn/pnr_config.mk``), so the last hold repair follows the last antenna
-repair. In its layout of ``fdc92e6`` the global router's antenna repair
-placed jumpers and diodes without the error, and the hold repair after it
-found no violation.
+repair. In its last layouts the global router's antenna repair ran without
+the error and left no violation, but the detailed router still found some
+on the real wires, so diodes again came after the last hold repair and the
+view missed its fast-corner hold (known issues in the README).
 
 ``syn/unit_timing.tcl`` writes each port's minimum next to its budget, and
 ``syn/port_budgets.py`` checks the rule on every connection between two units
