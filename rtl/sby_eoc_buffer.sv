@@ -306,7 +306,9 @@ module sby_eoc_buffer
   logic [EOC_ADDR_W-1:0] sram_addr;
   row_t sram_rdata;
 
-  assign sram_cs   = wr_sel || rd_sel;
+  // No access while in reset. The empty buffer requests no clock after it,
+  // so the read register would miss the output of an access at the reset edge.
+  assign sram_cs   = i_rst_n && (wr_sel || rd_sel);
   assign sram_addr = EOC_ADDR_W'(wr_sel ? wr_addr_r : rd_addr_r);
 
   sby_sram_1p u_sram (
@@ -332,7 +334,8 @@ module sby_eoc_buffer
   // READ PIPELINE
   // The macro output settles about 5.3 ns after the edge, so it is registered
   // before the ring's slot muxes. The register loads in every clocked cycle
-  // without a hold mux, because the macro output only changes after a read.
+  // without a hold mux. The output changes after every read or write, and the
+  // clock request stays up past each access until its output is loaded.
   assign rd_pending_nxt = rd_sel;
   assign rd_row_valid_nxt = rd_pending_r && !i_clear;
   assign rd_row_nxt = sram_rdata;
@@ -434,6 +437,10 @@ module sby_eoc_buffer
   end
 
   // EMPTY FLAG
+  // The open combining row is left out. Its regions belong to the segment
+  // being written, which the committed pointer has not passed, so they can
+  // never be the builder's next ones, and counting them would keep the
+  // builder waiting on a younger trigger's read.
   // The flag reaches the builder's pop within the cycle, so it leaves a flop.
   // Every store but the ring is taken from its next state. The ring's next
   // count depends on the late pop, so whether the ring is left empty is
@@ -445,8 +452,8 @@ module sby_eoc_buffer
   logic [EOC_VIEW:0] ring_empty_step;
   logic ring_empty_nxt;
 
-  assign rest_empty_nxt = (combine_count_nxt == '0) && !held_nxt && (queue_count_nxt == '0) &&
-      (sram_count_nxt == '0) && !rd_pending_nxt && !rd_row_valid_nxt;
+  assign rest_empty_nxt = !held_nxt && (queue_count_nxt == '0) && (sram_count_nxt == '0) &&
+      !rd_pending_nxt && !rd_row_valid_nxt;
 
   always_comb begin
     for (int p = 0; p <= EOC_VIEW; p++) begin
@@ -681,8 +688,8 @@ module sby_eoc_buffer
   // was registered
   property p_empty;
     @(posedge i_clk) disable iff (!i_rst_n)
-    o_empty == ((combine_count_r == '0) && !held_r && (queue_count_r == '0) && sram_empty &&
-        rd_pipe_empty && (ring_count == '0));
+    o_empty == (!held_r && (queue_count_r == '0) && sram_empty && rd_pipe_empty &&
+        (ring_count == '0));
   endproperty
   a_empty :
   assert property (p_empty);
@@ -844,11 +851,21 @@ module sby_eoc_buffer
     end
   end
 
+  // Regions not yet popped while the flag is high are those of the open row
+  logic sva_open_only;
+
+  always_comb begin
+    sva_open_only = sva_region_q.size() <= SLOTS;
+    foreach (sva_itag_q[k]) begin
+      if (sva_itag_q[k] != o_commit_ptr) sva_open_only = 1'b0;
+    end
+  end
+
   // FORMAL CHECK PROPERTIES
   a_pop_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sva_pop_ok);
   a_empty_all_popped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> sva_region_q.size() == 0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> sva_open_only);
   a_commit_ptr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_ptr == sva_commit_r);
   a_builder_rule :
