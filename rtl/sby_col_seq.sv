@@ -95,6 +95,8 @@ module sby_col_seq
   itagl_t                                   trig_ptr_nxt;
   itagl_t                                   probe_ptr_r;
   itagl_t                                   probe_ptr_nxt;
+  logic                                     lap_closed_r;  // a lap behind open_ptr is closed
+  logic                                     lap_closed_nxt;
 
   logic                                     read_open_r;
   logic                                     read_open_nxt;
@@ -119,6 +121,8 @@ module sby_col_seq
 
   // COMBINATIONAL
   itagl_t                                   open_ptr;  // oldest ITAGL not yet closed
+  logic        [        COLS-1:0]           stat_closed;
+  logic        [        COLS-1:0]           beat_closed;
   logic        [        SEGS-1:0]           seg_due;  // wait at or past the bound
   logic        [        SEGS-1:0]           seg_over;  // wait past the bound
   logic        [        SEGS-1:0][COLS-1:0] stat_hit;
@@ -168,7 +172,7 @@ module sby_col_seq
     end
   end
 
-  assign read_due  = read_open_r && (read_timer_r >= i_cfg_timeout);
+  assign read_due = read_open_r && (read_timer_r >= i_cfg_timeout);
   assign read_over = read_open_r && (read_timer_r > i_cfg_timeout);
 
   // ANSWER CLASSIFICATION
@@ -176,7 +180,10 @@ module sby_col_seq
   // older than the last clear) is ignored without a count, because the
   // columns may still deliver what they had launched. An answer past the
   // bound is dropped the same way, since its column is aborted.
-  assign open_ptr  = seg_r[0].valid ? seg_r[0].itag : probe_ptr_r;
+  // Reset keeps no record, so until the open pointer first reaches the upper
+  // half of the ITAGL range or a clear comes, only ITAGLs below it are closed.
+  assign open_ptr = seg_r[0].valid ? seg_r[0].itag : probe_ptr_r;
+  assign lap_closed_nxt = lap_closed_r || i_clear || open_ptr[ITAGL_W-1];
 
   always_comb begin
     for (int c = 0; c < COLS; c++) begin
@@ -186,7 +193,9 @@ module sby_col_seq
         stat_match[s][c] = stat_hit[s][c] && !seg_over[s];
       end
 
-      stat_ignore[c] = itag_older(i_stat_itag[c], open_ptr) ||
+      stat_closed[c] = itag_older(i_stat_itag[c], open_ptr) &&
+          (lap_closed_r || !i_stat_itag[c][ITAGL_W-1]);
+      stat_ignore[c] = stat_closed[c] ||
           (seg_r[0].valid && seg_r[0].aborted[c] && (i_stat_itag[c] == seg_r[0].itag)) ||
           (seg_r[1].valid && seg_r[1].aborted[c] && (i_stat_itag[c] == seg_r[1].itag));
       stat_error[c] = i_stat_valid[c] && !stat_hit[0][c] && !stat_hit[1][c] && !stat_ignore[c];
@@ -203,7 +212,9 @@ module sby_col_seq
       beat_of_read[c] = i_beat_valid[c] && read_sel[c] && (i_beat_itag[c] == seg_r[0].itag) &&
           !read_over;
       beat_take[c] = beat_of_read[c] && (!read_seen_r || (i_beat_qrow[c] > read_qrow_r));
-      beat_ignore[c] = itag_older(i_beat_itag[c], open_ptr) || beat_cut[c] ||
+      beat_closed[c] = itag_older(i_beat_itag[c], open_ptr) &&
+          (lap_closed_r || !i_beat_itag[c][ITAGL_W-1]);
+      beat_ignore[c] = beat_closed[c] || beat_cut[c] ||
           (seg_r[0].valid && seg_r[0].aborted[c] && (i_beat_itag[c] == seg_r[0].itag));
       beat_error[c] = i_beat_valid[c] && !beat_take[c] && !beat_ignore[c];
     end
@@ -370,6 +381,7 @@ module sby_col_seq
       seg_r           <= '0;
       trig_ptr_r      <= '0;
       probe_ptr_r     <= '0;
+      lap_closed_r    <= 1'b0;
       read_open_r     <= 1'b0;
       read_col_r      <= '0;
       read_seen_r     <= 1'b0;
@@ -386,6 +398,7 @@ module sby_col_seq
       seg_r           <= seg_nxt;
       trig_ptr_r      <= trig_ptr_nxt;
       probe_ptr_r     <= probe_ptr_nxt;
+      lap_closed_r    <= lap_closed_nxt;
       read_open_r     <= read_open_nxt;
       read_col_r      <= read_col_nxt;
       read_seen_r     <= read_seen_nxt;
@@ -522,8 +535,8 @@ module sby_col_seq
   a_gated_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_clk_req |-> (seg_nxt == seg_r) && (trig_ptr_nxt == trig_ptr_r) &&
-        (probe_ptr_nxt == probe_ptr_r) && (read_open_nxt == read_open_r) &&
-        (read_col_nxt == read_col_r) && (read_seen_nxt == read_seen_r) &&
+        (probe_ptr_nxt == probe_ptr_r) && (lap_closed_nxt == lap_closed_r) &&
+        (read_open_nxt == read_open_r) && (read_col_nxt == read_col_r) && (read_seen_nxt == read_seen_r) &&
         (read_qrow_nxt == read_qrow_r) && (read_timer_nxt == read_timer_r) &&
         (wr_valid_nxt == wr_valid_r) && (wr_nxt == wr_r) && (timeouts_nxt == timeouts_r) &&
         (errors_nxt == errors_r))
