@@ -8,14 +8,10 @@ export TMPDIR=/tmp
 
 # UNITS
 # The whole block is past the specification's 40,000 cells for one layout, so
-# each unit is laid out alone from the same config and SDC. The full event
-# builder synthesizes to about 174,000 cells, so the list takes it with two
-# column groups instead of eight.
+# each unit is laid out alone, at full size, from the same config and SDC.
 all_units=(cmd_decoder trigger_mgr regs status_capture lane_framer lane_distributor block_splitter
   power_ctrl skid_buffer col_seq tot_packer hitmap_encoder stream_assembler tot_hist self_trigger timestamp
-  event_builder_reduced eoc_buffer agg_input)
-declare -A unit_top=([event_builder_reduced]=event_builder)
-declare -A unit_params=([event_builder_reduced]="NUM_GROUPS 2")
+  event_builder eoc_buffer agg_input)
 
 # FLOORPLAN SIZING
 # The trigger manager's tag table read ports, the stream assembler's merge
@@ -27,7 +23,7 @@ declare -A unit_params=([event_builder_reduced]="NUM_GROUPS 2")
 # routing with thousands of violations on the common core.
 core_utilization=0.45     # standard cell area over core area
 declare -A unit_utilization=([trigger_mgr]=0.30 [stream_assembler]=0.30 [event_builder]=0.30
-  [event_builder_reduced]=0.30 [eoc_buffer]=0.30 [lane_framer]=0.30)
+  [eoc_buffer]=0.30 [lane_framer]=0.30)
 min_core_side=120         # um, the power ring and the stripes need room
 pin_spacing=1.6           # um of core edge per port bit, on all four sides
 sram_cell_area=93180.5    # um^2, the SRAM macro's Liberty area
@@ -55,20 +51,19 @@ done
 [[ -f ${sdc} ]] || { echo "pnr: FAIL, no SDC file ${sdc}" && exit 1; }
 [[ ${#units[@]} -eq 0 ]] && units=("${all_units[@]}")
 for unit in "${units[@]}"; do
-  [[ " ${all_units[*]} event_builder " == *" ${unit} "* ]] || { echo "pnr: FAIL, no unit ${unit}" && exit 1; }
+  [[ " ${all_units[*]} " == *" ${unit} "* ]] || { echo "pnr: FAIL, no unit ${unit}" && exit 1; }
 done
 sdc_key=$(sha1sum "${sdc}" | cut -c 1-8)
 mkdir -p "${root}"
 
 # FLOW COMMAND
 set_flow() {
-  design=sby_${unit_top[$1]:-$1}
+  design=sby_$1
   work=${root}/$1
   results=${work}/results/ihp-sg13g2/sby_$1/base
   logs=${work}/logs/ihp-sg13g2/sby_$1/base
   flow=(nice -n 10 make -C "${FLOW_HOME}" DESIGN_CONFIG="${PWD}/syn/pnr_config.mk" SDC_FILE="${sdc}"
-    WORK_HOME="${work}" SBY_UNIT="$1" SBY_TOP="${design}" SBY_TOP_PARAMS="${unit_params[$1]:-}"
-    NUM_CORES="${SBY_PNR_CORES:-2}")
+    WORK_HOME="${work}" SBY_UNIT="$1" SBY_TOP="${design}" NUM_CORES="${SBY_PNR_CORES:-2}")
   [[ -f ${work}/core_side_um.txt ]] && flow+=(SBY_CORE_SIDE="$(cat "${work}/core_side_um.txt")")
 }
 

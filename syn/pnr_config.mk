@@ -5,9 +5,6 @@ SBY_UNIT ?= cmd_decoder
 SBY_TOP ?= sby_$(SBY_UNIT)
 export DESIGN_NAME = $(SBY_TOP)
 export DESIGN_NICKNAME = sby_$(SBY_UNIT)
-ifneq ($(SBY_TOP_PARAMS),)
-export VERILOG_TOP_PARAMS = $(SBY_TOP_PARAMS)
-endif
 
 # FLOORPLAN
 # The core side is set by syn/pnr.sh from the synthesized area and the port count.
@@ -29,7 +26,7 @@ export TNS_END_PERCENT = 100
 # and the lane framer's 64-step XOR networks routed with thousands of
 # violations at the common density, so their cells are spread over a sparser
 # core.
-ifneq ($(filter trigger_mgr stream_assembler event_builder event_builder_reduced eoc_buffer lane_framer,$(SBY_UNIT)),)
+ifneq ($(filter trigger_mgr stream_assembler event_builder eoc_buffer lane_framer,$(SBY_UNIT)),)
 export PLACE_DENSITY = 0.42
 endif
 
