@@ -2,14 +2,14 @@
 
 // FLOPS PER CLOCK BRANCH
 localparam int unsigned SBY_BRANCH_FLOPS[35] = '{
-    214,  // SEQ 0
-    214,  // SEQ 1
-    214,  // SEQ 2
-    214,  // SEQ 3
-    214,  // SEQ 4
-    214,  // SEQ 5
-    214,  // SEQ 6
-    214,  // SEQ 7
+    215,  // SEQ 0
+    215,  // SEQ 1
+    215,  // SEQ 2
+    215,  // SEQ 3
+    215,  // SEQ 4
+    215,  // SEQ 5
+    215,  // SEQ 6
+    215,  // SEQ 7
     2062,  // EOC 0
     2062,  // EOC 1
     2062,  // EOC 2
@@ -42,4 +42,4 @@ localparam int unsigned SBY_BRANCH_FLOPS[35] = '{
 // FREE-RUNNING CLOCK
 localparam int unsigned SBY_FREE_FLOPS = 171;
 
-localparam int unsigned SBY_TOTAL_FLOPS = 40676;
+localparam int unsigned SBY_TOTAL_FLOPS = 40684;
