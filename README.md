@@ -121,7 +121,7 @@ so that one failing stage does not stop the others, and ends with one line
 | `make netlist-sim` | the netlist of the last `make synth` started from X in Icarus, then top-level tests (the upset test among them) on the netlist under Verilator, every net traced (outside CI) |
 | `make power` | OpenSTA power of the synthesized netlist from netlist-simulation VCDs at 1e-6 and 1e-3; fails below 90 % of cell pins annotated from the VCD (outside CI) |
 | `make unit-timing` | each unit synthesized alone and timed at the slow corner against the port budgets of `syn/constraint.sdc`, with each port sorted into registered or through logic and given its minimum delay (`syn/unit_timing.tcl`), then buffered and sized by OpenROAD as in `make synth` (`syn/repair_timing.tcl`) and timed again, failing on a negative slack after sizing, then the checks that every connection through logic on both sides fits its pair of budgets and that on every connection between units the driver's hold time covers the receiver's input minimum plus the skew allowance (`syn/port_budgets.py`) (outside CI) |
-| `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`). `syn/pnr_report.py` reads the flow's own metrics and final report: router DRC count, worst setup and hold slack at the slow and fast corners (extracted parasitics, propagated clocks), supply grids joined, and clock latency to flops and SRAM macros. It fails on a DRC violation, a negative slack, an open supply grid or a layout timed against another SDC. `syn/pnr.sh --signoff [--sdc FILE]` re-runs the flow's final report on finished layouts (outside CI) |
+| `make pnr` | layout in the OpenROAD flow, unit by unit from one config and SDC (`syn/pnr_config.mk`, `syn/constraint.sdc`), every unit at full size, the event builder with its eight column groups. `syn/pnr_report.py` reads the flow's own metrics and final report: router DRC count, worst setup and hold slack at the slow and fast corners (extracted parasitics, propagated clocks), supply grids joined, and clock latency to flops and SRAM macros. It fails on a DRC violation, a negative slack, an open supply grid or a layout timed against another SDC. `syn/pnr.sh --signoff [--sdc FILE]` re-runs the flow's final report on finished layouts (outside CI) |
 | `make flop-counts` | regenerates `dv/tb/sby_flop_counts.svh`, the flops per clock branch; `make test` fails if it is stale |
 
 Tools: Verilator 5, slang, Yosys with read_slang, gcc, SymbiYosys and eqy.
