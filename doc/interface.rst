@@ -261,7 +261,8 @@ column is legal. A column that does not answer is handled by the timeout.
 * Probe. Group g raises ``o_col_probe[g]`` for one cycle with an ITAGL. Each
   of the six columns answers exactly once, in probe order, with
   ``i_col_stat_valid``, the echoed ITAGL and ``i_col_stat_hits``. A group
-  has at most two probes outstanding.
+  has at most two probes outstanding, a probe being outstanding until every
+  column has answered it or been aborted for it.
 * Read. The group raises ``o_col_read[c]`` for one cycle, for one column at
   a time, and only for a column whose status said hits. The column sends its
   regions for that ITAGL one per cycle, in ascending qrow order, with the
@@ -285,7 +286,8 @@ raised in the first cycle t + n, with t the cycle of the probe, the read or
 the column's latest beat, in which n is above the ``COL_TIMEOUT`` value in
 force or equal to it with no answer or beat in that cycle (for the younger of
 two probes, the first such cycle in which no column of the older probe is
-aborted).
+aborted). An answer or beat of that column in the cycle of its abort is
+dropped without a count.
 
 Beat checks. A region beat is accepted only from the column being read, with
 the ITAGL of the read and a qrow above the previous beat of the read.
@@ -302,7 +304,10 @@ is the older one, whose columns are being read. With no segment open in the
 group, it is counted and flags nothing. A reset keeps no record of
 the ITAGLs before it, so a beat that a column had already launched when a
 short reset ended is counted in ``COL_ERRORS`` like any beat with no read
-open.
+open. After a reset only the ITAGLs whose segments the group has closed
+since, or that are older than a later clear, count as closed, so a beat with
+ITAGL 88 during the read of ITAGL 0 right after reset is counted in
+``COL_ERRORS`` and flags the segment truncated.
 
 Watermark. Before a group reads a column it waits until its end-of-column
 buffer has at least ``EOC_WATERMARK`` free region slots. The buffer holds 512
@@ -343,9 +348,10 @@ Each lane presents one 64-bit block and a sideband bit ``o_lane_ctrl``
 and ``i_lane_ready`` both high. The serializer raises ``i_lane_ready`` at most
 once every four cycles (1.28 Gb/s), and may hold it low longer. An active
 lane always presents a block, which is an idle block when it has no data or
-control block. An idle block is never counted in the deal. During a link
-test, pattern blocks take the place of idle blocks on the test lanes, as
-given under "Link test patterns".
+control block. A presented block stays unchanged until it is taken, except
+an idle block, which another block can replace in any cycle. An idle block is
+never counted in the deal. During a link test, pattern blocks take the place
+of idle blocks on the test lanes, as given under "Link test patterns".
 
 Lane count. ``LANES`` selects 1, 2 or 4 active lanes (lanes 0, 0 to 1, or 0
 to 3). Data blocks, register read-back blocks and the forwarded blocks of
@@ -367,8 +373,10 @@ reset the format is the registers' reset values, and no marker is sent for it.
 Read-back. A register read produces one read-back block. Read-back blocks
 join the dealt sequence through a queue of four. While data blocks wait, at
 most one read-back block is sent per ``SERVICE_PERIOD`` data blocks. When no
-data waits, a read-back block is sent at once. Each lane's framer holds up
-to two blocks, and a block is dealt to a lane only when its framer has room.
+data waits, a read-back block is sent at once. On an idle chip the read-back
+block of a read whose last symbol is in cycle s is presented in cycle s + 4.
+Each lane's framer holds up to two blocks, and a block is dealt to a lane only
+when its framer has room.
 The count of data blocks
 since the last read-back block starts at zero after reset, so under a
 continuous backlog the first read-back block waits for ``SERVICE_PERIOD``
@@ -529,9 +537,10 @@ with the newer format.
 
 A receiver rebuilds the dealt sequence across a test with one rule: on each
 lane, the blocks from a test-start block up to the next format marker are
-test blocks, a format marker on a lane outside its current format is
-skipped, and once every lane of its current format has shown a format
-marker, it takes the next dealt block from lane 0 with the marker's format.
+test blocks, a format marker that ends a test on a test lane outside its
+current format is skipped, and once every lane of its current format has
+shown a format marker, it takes the next dealt block from lane 0 with the
+marker's format.
 
 Bit-error injection. ``INJECT`` is an action, not a setting, and it reads as
 0. A ``LINK_TEST`` write with ``INJECT`` set that leaves the code unchanged,
@@ -1451,7 +1460,8 @@ write of any value. The C header ``sw/sby_regs.h`` carries the same map.
    * - 0x2C + n
      - AGG_DROPPED[n]
      - counter
-     - blocks of input n dropped after the start rule: every stream start
+     - blocks of input n dropped from the block that meets the start rule
+       on: every stream start
        not forwarded (no room, deal closed or our chip ID), data blocks
        without NS dropped while forwarding or dropping, and read-back
        blocks and format markers not forwarded. Idle, test-start and
@@ -1476,7 +1486,9 @@ Timing of register access:
 * A counter write and an increment in the same cycle leave the counter at
   zero. The write wins and that increment is lost.
 * A counter counts its cause within three cycles of the cause at the ports.
-  The exact cycle is not specified.
+  For TRIG_ACCEPTED and TRIG_REFUSED the cause is the trigger's decision,
+  cycle t + 1 for a command whose last symbol is in t, and the due cycle for
+  a self-trigger. The exact cycle is not specified.
 * The event builder takes a snapshot of FORMAT (``TIMESTAMP`` included),
   LANES, EVENTS_PER_STREAM and HIT_LIMIT when it admits the first event of a
   stream. A write therefore
