@@ -67,13 +67,13 @@ must be at least the receiver's input minimum plus the skew allowance.
      - 0.8 ns
      - 0.1 ns
    * - event builder's pop to EoC buffer (``o_pop`` to ``i_pop``)
+     - 0.7 ns
      - 0.6 ns
-     - 0.5 ns
      - 0.1 ns
    * - payload fields of the EoC view (``o_ent`` to ``i_ent``, gcol, qrow,
        hit map and ToT)
-     - 1.4 ns
-     - 1.3 ns
+     - 1.2 ns
+     - 1.1 ns
      - 0.1 ns
 
 With the view holding 0.9 ns, the event builder's view inputs (about 400
@@ -84,20 +84,21 @@ segment-end register, whose short paths from the view valids kept -0.07 ns
 of raw hold at the fast corner without them, and that register then missed
 setup by 0.26 ns. The view's ordering fields leave flops, so their hold is
 the EoC buffer's clock latency and clock-to-output time. The builder's pop
-follows the view through the select, so it holds 0.6 ns as well. In the EoC
-buffer's layout at the default pair, the hold repair could not add delay
-behind the pop input without breaking the setup of the same path (then
-1.4 ns), and left the ring's count at -0.11 ns of hold.
+follows the view through the select, so it holds 0.7 ns, and the EoC
+buffer's pop input assumes 0.6 ns. In the EoC buffer's layout at the default
+pair, the hold repair could not add delay behind the pop input without
+breaking the setup of the same path (then 1.4 ns), and left the ring's count
+at -0.11 ns of hold.
 
 The view's ordering fields, valids and empty flag now leave flops (`Connections
 through logic on both sides`_), so they no longer hold their data through the
-view mux, and only the payload fields still do. The view's 0.6 ns hold was
-kept all the same. The builder's pop is the reason: in a standalone OpenSTA
+view mux, and only the payload fields still do. The view's hold was not
+lowered all the same. The builder's pop is the reason: in a standalone OpenSTA
 read of the builder's ``make unit-timing`` netlist with the fast-corner
 Liberty and an ideal clock (a read that no make target repeats), its
-shortest path from the view inputs to ``o_pop`` keeps +0.014 ns over the
-pop's 0.6 ns hold with the view changing at 0.5 ns. The select before the
-late base choice kept +0.004 ns there, and -0.196 ns with the view at
+shortest path from the view inputs to ``o_pop`` kept +0.014 ns over the
+pop's former 0.6 ns hold with the view changing at 0.5 ns. The select
+before the late base choice kept +0.004 ns there, and -0.196 ns with the view at
 0.3 ns. A lower view minimum would therefore put hold delay on the
 select's path to the pop, which sets the builder's setup slack. The hold
 delay that the EoC buffer's layout may add behind its registered view bits is
@@ -114,16 +115,17 @@ repair, on global-route parasitics, and the final parasitics (0.27 ns on a
 data pin in the ToT histogram's layout). The EoC buffer's repair used to
 aim 0.45 ns above every check for this. That margin also applied to the path
 from ``i_pop`` to the entry ring's flops, whose clock arrives 0.75 to
-0.94 ns after the unit's clock port while ``i_pop`` may change at 0.5 ns, so
-the repair put two or three delay cells (0.6 to 0.75 ns each at the slow
-corner) on the pop's 2.1 ns and the path missed setup by 0.27 ns. The SDC
+0.94 ns after the unit's clock port while ``i_pop`` could then change at
+0.5 ns, so the repair put two or three delay cells (0.6 to 0.75 ns each at
+the slow corner) on the pop's 2.1 ns of that time and the path missed setup
+by 0.27 ns. The SDC
 ("SRAM HOLD") now gives the EoC buffer's macro clock pins a hold uncertainty
 of 0.25 ns, so the repair still aims 0.45 ns above the macros' hold checks
-and 0.2 ns above every other check, the pop's among them. We kept the pop's
-minimum and the view's hold as they are, because a later minimum on
-``i_pop`` needs a longer hold on the builder's ``o_pop``, which follows the
-view through the select with only +0.014 ns over its present hold at the
-fast corner, and so would put hold delay on the builder's select. The
+and 0.2 ns above every other check, the pop's among them. At that point we
+kept the pop's minimum and the view's hold, because a later minimum on
+``i_pop`` needed a longer hold on the builder's ``o_pop``, which followed the
+view through the select with only +0.014 ns over its hold at the fast
+corner, and so would have put hold delay on the builder's select. The
 layout reports that showed the two delay cells were not kept, so the choice
 rests on the figures recorded with them. The ToT histogram keeps its
 whole-unit margin of 0.4 ns, with which its layout passed.
@@ -146,8 +148,10 @@ view missed its fast-corner hold (known issues in the README).
 in ``rtl/sby_top.sv``, with or without logic on either side. A clock request
 that passes the OR of a shared branch is checked from the unit that drives
 it. ``make unit-timing`` fails when a connection breaks the rule. For the
-current RTL it checks 138 connections, 134 of them at the default pair and the
-three view connections and the pop at 0.6 and 0.5 ns, and every one holds.
+current RTL it checks 154 connections, 150 of them at the default pair, the
+three view connections at 0.9 and 0.8 ns and the pop at 0.7 and 0.6 ns, and
+every one holds. The check reads each bus once, so the payload pair of the
+view is set by bit in the SDC alone.
 
 The ports of ``sby_top`` lie outside that check. The block's own inputs
 (column buses, command port, serializer ready) assume the 0.2 ns minimum, so
@@ -165,7 +169,7 @@ is registered when it reaches only flops. ``syn/port_budgets.py`` then walks the
 ``rtl/sby_top.sv`` and lists every connection that is combinational in both
 units, with the budgets the SDC gives its two ports. ``make unit-timing`` runs
 both and fails when a pair leaves less than the margin. For the current RTL it
-lists 58 connections. Those of the ToT histogram are given in `Connections of
+lists 67 connections. Those of the ToT histogram are given in `Connections of
 the ToT histogram`_, and the others are grouped below by budget.
 
 .. list-table::
@@ -227,8 +231,8 @@ the ToT histogram`_, and the others are grouped below by budget.
      - 9.1
    * - ``eoc_buffer.o_ent`` (payload fields)
      - ``event_builder.i_ent``
-     - 7.0
-     - 4.5
+     - 7.5
+     - 4.0
    * - ``cmd_decoder.o_reg_addr``, ``o_locked``
      - ``regs.i_addr``, ``i_cmd_locked``
      - 3.0
@@ -285,8 +289,22 @@ the ToT histogram`_, and the others are grouped below by budget.
      - ``regs.i_rb_full``
      - 3.0
      - 8.5
+   * - ``agg_input.o_valid``, ``o_data``, ``o_ctrl``
+     - ``lane_distributor.i_agg_valid``, ``i_agg_data``, ``i_agg_ctrl``
+     - 3.0
+     - 8.5
+   * - ``lane_distributor.o_agg_pop``
+     - ``agg_input.i_pop``
+     - 8.5
+     - 3.0
+   * - ``agg_input.o_forwarded``, ``o_dropped``, ``o_error``
+     - ``status_capture.i_agg_forwarded``, ``i_agg_dropped``,
+       ``i_agg_errors``
+     - 7.0
+     - 4.5
    * - ``o_clk_req`` of the trigger manager, column sequencer, EoC buffer,
-       event builder and lane framer
+       event builder and lane framer, and ``o_port_clk_req`` and
+       ``o_fifo_clk_req`` of the aggregation input
      - ``power_ctrl.i_req``
      - 10.5
      - 1.0
@@ -350,15 +368,15 @@ That leaves 2.0 ns for the two wires. The builder registers the trigger
 manager's allocation pointer before any use, so nothing but the view and the
 builder's own flops reaches the pop or the select's beat register. In the
 builder's layout of ``0a17bf3`` the pointer's path to the pop passed a
-0.66 ns hold delay cell, because the pop holds 0.6 ns while the pointer may
+0.66 ns hold delay cell, because the pop held 0.6 ns while the pointer may
 change 0.2 ns after the edge, and it missed setup by 0.454 ns. The register
 costs seven flops and one cycle from a trigger's acceptance to the builder's
 first look at its event. The pop's 9.4 ns became 9.3 ns and the EoC buffer's
-pop input, which had missed by 0.118 ns at 2.1 ns, got the 0.1 ns. The EoC buffer's ``o_ent_valid`` and
-``o_empty`` leave flops as well, so they are registered connections and drop
-out of the list above, but they keep the 2.4 ns of the view and the builder's
-``i_ent_valid`` and ``i_eoc_empty`` the 9.1 ns of its view inputs, since they
-reach the pop like the ordering fields.
+pop input, which had missed by 0.118 ns at 2.1 ns, got the 0.1 ns. The EoC
+buffer's ``o_ent_valid`` and ``o_empty`` leave flops as well, so they are
+registered connections and drop out of the list above, but they keep the
+2.4 ns of the view and the builder's ``i_ent_valid`` and ``i_eoc_empty`` the
+9.1 ns of its view inputs, since they reach the pop like the ordering fields.
 
 The view and the pop input started at 3.0 and 2.0 ns, with the entry ring's
 12:1 view mux between the head flops and the view. In the EoC buffer's first
@@ -380,14 +398,14 @@ takes 0.27 ns. Of the 1.2 ns the view gave up, 0.5 ns went to the builder and
 0.7 ns to the pop input, which now also loads the view flops and the empty
 flag. The view keeps 2.4 ns rather than the 2.0 ns of a voted output,
 because in the EoC buffer's layout its clock latency (1.06 ns), its output
-wire and the hold delay for its 0.6 ns hold (`Minimum delays`_) come on top of
+wire and the hold delay for its 0.9 ns hold (`Minimum delays`_) come on top of
 the flop. ``make unit-timing`` has no clock latency, so it sees the pop
-input's 2.1 ns without the credit of that latency.
+input's 2.2 ns without the credit of that latency.
 
 Only the ordering fields of an entry (ITAGL, flag-only and segment end) reach
 the pop. The payload fields (gcol, qrow, hit map and ToT) still pass the view
 mux of the head flops and go to the builder's beat registers, so they get
-their own pair, 7.0 ns in the EoC buffer and 4.5 ns in the builder. The pair
+their own pair, 7.5 ns in the EoC buffer and 4.0 ns in the builder. The pair
 was 5.0 and 6.5 ns until an earlier EoC buffer layout, where the payload
 needed 5.03 ns of its 5.0 ns after the hold delay of the view's 0.6 ns hold
 (a standalone OpenSTA read of the final parasitics, which no make target
@@ -398,10 +416,14 @@ head flops, so it holds much longer than the ordering fields. At the common
 0.5 ns minimum the builder's hold repair put two delay cells (1.25 ns) in
 front of the select's beat register, on the pins that the long path from
 the view ITAGLs also ends on, and that path missed setup by 0.318 ns. The
-payload now holds 1.4 ns in the EoC buffer and the builder assumes 1.3 ns
+payload holds 1.2 ns in the EoC buffer and the builder assumes 1.1 ns
 (`Minimum delays`_), so the hold delay is placed behind the EoC buffer's
 mux instead. After the EoC buffer's global route that delay took the payload
-to 6.6 ns at the slow corner, so the pair became 7.0 and 4.5 ns. The SDC picks the payload bits of
+to 6.6 ns at the slow corner, so the pair became 7.0 and 4.5 ns. In the EoC
+buffer's layout the hold repair then stopped short of the payload's 1.4 ns
+hold of that time where the delay would break setup, and left the payload
+holding 1.20 ns at the fast corner, so the pair moved to 7.5 and 4.0 ns and
+the hold to 1.2 ns. The SDC picks the payload bits of
 ``o_ent`` and ``i_ent`` by their offset in the 100-bit ``sby_entry_t``, so a
 change of that struct's field order must be carried into the SDC. The port
 budget check of ``make unit-timing`` counts each bus once, at the budget of
@@ -701,17 +723,17 @@ All 18 units meet 12.5 ns after sizing, and every connection in the list
 above leaves the margin. The two sides of the view and pop loop
 were measured by ``./syn/unit_timing.sh sby_eoc_buffer sby_event_builder``,
 the script of ``make unit-timing`` run on those two units, on the registered
-view and the budgets above. The EoC buffer's pop input has 2.1 ns
-(`Connections through logic on both sides`_) and keeps +0.274 ns after
-sizing, +0.161 ns before, on its path to the registered empty flag, whose
-ring term the pop picks after a compare of the ring's count and append. The
-repair only buffers the pop's fanout to the selects of the head, count, view
-and empty flops, and resizes nothing. The registered view keeps +2.13 ns of
-its 2.4 ns (0.27 ns from the clock), and the payload fields +3.57 ns of
-their 5.5 ns. In the buffer's layout the unit's clock latency adds about
-1 ns to the pop input's time and takes about as much from the view's. The
-smallest slacks sit on ports with tight budgets rather than on paths inside
-a unit.
+view and the budgets of that run. The EoC buffer's pop input, then at 2.1 ns
+(2.2 ns now, `Connections through logic on both sides`_), keeps +0.274 ns
+after sizing, +0.161 ns before, on its path to the registered empty flag,
+whose ring term the pop picks after a compare of the ring's count and append.
+The repair only buffers the pop's fanout to the selects of the head, count,
+view and empty flops, and resizes nothing. The registered view keeps +2.13 ns
+of its 2.4 ns (0.27 ns from the clock), and the payload fields +3.57 ns of
+their 5.5 ns of that run. In the buffer's layout the unit's clock latency
+adds about 1 ns to the pop input's time and takes about as much from the
+view's. The smallest slacks sit on ports with tight budgets rather than on
+paths inside a unit.
 
 The event builder's path from the view to the pop has 6.0 ns. On the
 release candidate it showed +1.120 ns before sizing and +1.263 ns after,
@@ -814,8 +836,9 @@ The top-level tree must be balanced so that, at both corners:
 
 - every gated clock output of the power controller reaches its unit's clock
   port within 0.1 ns of every other unit clock port,
-- the command decoder's branch, which passes no gate, carries a delay
-  matching the gate's, so that its port is within the same 0.1 ns,
+- the branches of the command decoder, the timestamp counter and the status
+  capture, which pass no gate, carry a delay matching the gate's, so that
+  their ports are within the same 0.1 ns,
 - no wire between two units takes more than its margin less the skew.
 
 No top-level clock tree was built and no wire between units was extracted,
@@ -845,6 +868,12 @@ Caveats
   checked at the power controller's clock port. The unit's own tree is inside
   its sign-off, but the gate delay comes out of the 1.0 ns margin on these
   connections (`Clock skew between units`_).
+- The SDC sets no setup uncertainty and no timing derate, so ``make
+  unit-timing``, ``make synth`` and ``make pnr`` sign off against an ideal
+  80 MHz clock without on-chip variation. Any jitter of the chip's clock
+  source comes out of the units' setup slack, the least of which in a
+  passing layout of ``make pnr`` is the ToT histogram's +0.08 ns at the slow
+  corner.
 - The gated clocks leave the power controller as ``o_gclk``. They are clocks,
   not data, so the SDC cuts them from the output delay. The enables ``o_en``
   have no receiver in ``sby_top`` and are cut as well.
