@@ -194,7 +194,8 @@ README. They are not cover points.
      - the test fails when
    * - Empty-event latency on an idle chip
      - ``top_empty_event``
-     - the first block leaves more than 64 cycles after the trigger
+     - more than 64 cycles pass from the trigger command's last symbol to the
+       cycle in which a serializer takes the event's first block
    * - Payload utilization with four lanes at 1e-3
      - ``top_utilization``
      - utilization is below 90 % or a hit is lost

@@ -138,9 +138,9 @@ testbenches.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| Empty-event latency, idle chip, one lane | 24 cycles | at most 64 | `make test` (`top_empty_event`) |
+| Empty-event latency, idle chip, one lane, counted from the trigger command's last symbol to the cycle in which a serializer takes the event's first block | 24 cycles | at most 64 | `make test` (`top_empty_event`) |
 | Empty-event latency, idle chip, four lanes | 24 cycles | at most 64 | `make test` (`top_empty_event`) |
-| Payload utilization, four lanes, 1e-3 random clusters, plain | 98.4 % | at least 90 % | `make test` (`top_utilization`) |
+| Payload utilization, four lanes, 1e-3 random clusters, plain. The figure is the payload bits of our data blocks (NS, chip ID and padding excluded) over 64 bits of every block the serializers take, idle blocks included, within the window | 98.4 % | at least 90 % | `make test` (`top_utilization`) |
 | Payload utilization, four lanes, 1e-3 random clusters, binary tree | 98.1 % | at least 90 % | `make test` (`top_utilization`) |
 | Payload utilization, four lanes, 1e-3, one cluster size at a time (1, 2, 3, 5, 10 along eta and phi), plain | 98.2 % (size 10 along eta) to 98.4 % | reported | `make test` (`top_utilization_single_sizes`) |
 | Payload utilization, four lanes, 1e-3, one cluster size at a time, binary tree | 89.2 % (size 1, phi) and 90.1 % (size 1, eta); along eta 94.0 to 96.8 % for sizes 2 to 10; along phi 98.3 to 98.4 % (sizes 2 to 10) | reported | `make test` (`top_utilization_single_sizes`) |
@@ -453,12 +453,12 @@ or a weakness found, with its reason. No test is in
   event of a test carries its timestamp, so they do not run in
   `top_st_format_ts_backlog` or `top_st_reset_mid_run`. Each test prints
   whether they ran.
-- The EoC buffer's pop input has 2.1 ns and its registered view 2.4 ns. The
+- The EoC buffer's pop input has 2.2 ns and its registered view 2.4 ns. The
   view keeps room for the clock latency of the buffer's layout (0.75 to
   0.91 ns at the slow corner in its last run), its output wire and hold
   delay, and its last run keeps +0.33 ns on the view's outputs. `make
-  unit-timing`, which has no clock latency, shows +0.274 ns on the pop
-  input (to the empty flag) after sizing, and +2.13 ns on the view.
+  unit-timing`, which has no clock latency, shows +0.374 ns on the pop
+  input (to the ring) after sizing, and +2.13 ns on the view.
 - The SDC picks the payload bits of the EoC view (`o_ent`, `i_ent`) by their
   offsets in the 100-bit `sby_entry_t`. A change of that struct's field
   order must be carried into the SDC by hand, and no check ties the two.
@@ -473,9 +473,10 @@ or a weakness found, with its reason. No test is in
 - There is no top-level clock tree and no extracted wire between units.
   `doc/timing.rst` ("Clock skew between units") states the room the budgets
   leave, 0.1 ns of skew between unit clock ports on each connection, and
-  the tree must be balanced at the unit clock ports, with a delay
-  on the command decoder's ungated branch that matches the gate. No run
-  checks this. The composition of the wire margins from the layouts' clock
+  the tree must be balanced at the unit clock ports, with a delay on the
+  ungated branches of the command decoder, the timestamp counter and the
+  status capture that matches the gate. No run checks this. The
+  composition of the wire margins from the layouts' clock
   insertion delays was dropped with the home-made sign-off scripts, and so
   was the open-net check on the extracted parasitics, so an open inside a
   routed net is caught by nothing (the flow's LVS is not run). The stock
@@ -484,7 +485,7 @@ or a weakness found, with its reason. No test is in
   sign-off) is no longer measured.
 - The minimum delays compose on every connection between units (driver
   hold at least the receiver's input minimum plus 0.1 ns of skew), and
-  `make unit-timing` checks all 138 connections. The block's own inputs
+  `make unit-timing` checks all 154 connections. The block's own inputs
   assume 0.2 ns, so the matrix, the command source and the serializers must
   hold their data 0.3 ns after the edge at our clock port. Nothing checks
   that side, because there is no top-level layout.
