@@ -118,6 +118,7 @@ module tb_eoc_buffer;
   bit expect_overflow;
   bit seg_nonempty[ITAGL_VALUES];
   int open_entries;  // accepted regions of the segment still being written
+  int open_row;  // regions of the open combining row, left out of o_empty
   int starved_cycles;
   itagl_t builder_itag;
 
@@ -130,6 +131,7 @@ module tb_eoc_buffer;
   longint drops;
   longint overflow_strobes;
   longint popped_total;
+  longint empty_open_row[3];  // cycles with o_empty high, by open row count
 
   // DRIVER STATE
   plan_t plan[$];
@@ -170,6 +172,7 @@ module tb_eoc_buffer;
     model_queue.delete();
     popped = appended;
     open_entries = 0;
+    open_row = 0;
     starved_cycles = 0;
     model_commit = start;
     seg_lost = 1'b0;
@@ -236,6 +239,7 @@ module tb_eoc_buffer;
           appended++;
           seg_has_region = 1'b1;
           open_entries++;
+          open_row = (open_row == 2) ? 1 : open_row + 1;
           seg_nonempty[act_wr.itag] = 1'b1;
         end
       end
@@ -264,6 +268,7 @@ module tb_eoc_buffer;
         seg_arrivals = 0;
         seg_has_region = 1'b0;
         open_entries = 0;
+        open_row = 0;
       end
     end
   endtask
@@ -276,9 +281,20 @@ module tb_eoc_buffer;
     if (commit_ptr !== model_commit) begin
       fail($sformatf("commit pointer %0d, expected %0d", commit_ptr, model_commit));
     end
-    if (empty !== (model_queue.size() == 0)) begin
-      fail($sformatf("o_empty %0b with %0d entries held", empty, model_queue.size()));
+    // Regions are paired in the open row, and a full pair stays there until
+    // the segment's next region or its end, so the row holds the newest one
+    // or two regions of the open segment. They cannot be popped before their
+    // row closes, and o_empty leaves them out.
+    if (model_queue.size() < open_row) fail("a region of the open row was popped");
+    if (empty !== (model_queue.size() == open_row)) begin
+      fail($sformatf(
+           "o_empty %0b with %0d entries held, %0d of them in the open row",
+           empty,
+           model_queue.size(),
+           open_row
+           ));
     end
+    if (empty) empty_open_row[open_row]++;
     if (overflow !== expect_overflow) fail("o_overflow does not match the dropped region");
     if (overflow) overflow_strobes++;
     if (free_slots > EOC_FREE_W'(EOC_SLOTS)) fail("o_free_slots above 512");
@@ -565,6 +581,48 @@ module tb_eoc_buffer;
     end
     drain();
     $display("flag-only rows: ok");
+  endtask
+
+  // The open row holds the only regions left, first a lone region of the
+  // segment after an ended one, then one or two as the segment grows while
+  // the builder takes every pair shown. o_empty must be high in those cycles.
+  task automatic test_open_row_flag();
+    longint seen_before[3];
+    sby_eoc_wr_t write;
+    drain();
+    seen_before = empty_open_row;
+
+    pop_mode = POP_NONE;
+    plan_segment(3, 1'b0, 1'b0, 0);
+    write = random_region();
+    plan_push(write, 2);
+    wait_plan_done();
+    run(10);
+    if (empty) fail("o_empty high while an ended segment is held");
+    pop_mode = POP_ALL;
+    run(10);
+    if (!empty || open_row != 1) fail("o_empty low with a lone region of the open segment left");
+
+    for (int i = 0; i < 4; i++) begin
+      write = random_region();
+      plan_push(write, 8);
+    end
+    write = '0;
+    write.seg_end = 1'b1;
+    plan_push(write, 8);
+    wait_plan_done();
+    drain();
+    for (int k = 1; k <= 2; k++) begin
+      if (empty_open_row[k] - seen_before[k] < 8) begin
+        fail($sformatf(
+             "o_empty high in only %0d cycles with %0d regions in the open row",
+             empty_open_row[k] - seen_before[k],
+             k
+             ));
+      end
+    end
+    $display("open row: o_empty high in %0d cycles with one region and %0d with two left there",
+             empty_open_row[1] - seen_before[1], empty_open_row[2] - seen_before[2]);
   endtask
 
   // Rows are stored first, then the builder pops everything shown.
@@ -1114,6 +1172,7 @@ module tb_eoc_buffer;
     drops = 0;
     overflow_strobes = 0;
     popped_total = 0;
+    foreach (empty_open_row[i]) empty_open_row[i] = 0;
     foreach (seg_nonempty[i]) seg_nonempty[i] = 1'b0;
     clear = 1'b0;
     wr_valid = 1'b0;
@@ -1126,6 +1185,7 @@ module tb_eoc_buffer;
     test_write_after_reset();
     test_empty_segments();
     test_flag_only();
+    test_open_row_flag();
     test_idle_clock();
     test_throughput();
     test_commit_timing();
@@ -1145,6 +1205,8 @@ module tb_eoc_buffer;
     if (men_cycles != wen_cycles + ren_cycles) fail("chip select cycles differ from accesses");
     $display("chip select: %0d cycles for %0d writes and %0d reads", men_cycles, wen_cycles,
              ren_cycles);
+    $display("o_empty high: %0d cycles with the open row empty, %0d with one region, %0d with two",
+             empty_open_row[0], empty_open_row[1], empty_open_row[2]);
     $display("TEST eoc_buffer PASS");
     $finish;
   end
