@@ -86,6 +86,7 @@ module fv_eoc_buffer
   logic cut_r;  // the open segment has lost a region
   logic expect_overflow_r;
   logic seg_region_r;  // the open segment has written a region
+  logic [1:0] open_row_r;  // regions waiting in the open combining row
   logic [PENDING_W-1:0] held_segs_r;  // segments with entries not yet all popped
   logic sram_appended_r;
 
@@ -156,6 +157,7 @@ module fv_eoc_buffer
       watch_owed_r <= '0;
       cut_r        <= 1'b0;
       seg_region_r <= 1'b0;
+      open_row_r   <= '0;
       held_segs_r  <= '0;
     end else if (i_clear) begin
       seg_itag_r   <= i_alloc_ptr;
@@ -166,14 +168,19 @@ module fv_eoc_buffer
       watch_owed_r <= '0;
       cut_r        <= 1'b0;
       seg_region_r <= 1'b0;
+      open_row_r   <= '0;
       held_segs_r  <= '0;
     end else begin
       if (write && i_wr_seg_end) begin
         cut_r <= 1'b0;
         seg_region_r <= 1'b0;
+        open_row_r <= '0;
       end else if (write) begin
         cut_r <= cut_r || expect_drop;
         seg_region_r <= seg_has_entries;
+        if (i_wr_region && !expect_drop) begin
+          open_row_r <= (open_row_r == 2'd2) ? 2'd1 : open_row_r + 2'd1;
+        end
       end
       held_segs_r <= held_segs_r + PENDING_W'(write && i_wr_seg_end && seg_has_entries) -
           ends_popped;
@@ -227,10 +234,21 @@ module fv_eoc_buffer
   assign sram_ok = (u_dut.sram_count_r <= (ADDR_W + 1)'(ROWS)) &&
       !(u_dut.wr_sel && u_dut.sram_count_r == (ADDR_W + 1)'(ROWS));
 
-  // Once the committed pointer has passed the watched ITAGL, an empty buffer
-  // or a later ITAGL at the head means that nothing of it is left to pop.
+  // Once the committed pointer has passed the watched ITAGL, a high empty
+  // flag or a later ITAGL at the head means that nothing of it is left to pop.
   assign builder_rule_ok = !itag_older(i_watch_itag, commit_ptr) ||
       !(empty || (ent_valid[0] && itag_older(i_watch_itag, ent[0].itag))) || (watch_owed_r == '0);
+
+  // The empty flag leaves out the open row, which pairs the open segment's
+  // regions and keeps a full pair until the next region or the end. Every
+  // region not yet popped must then be one of the newest that row holds.
+  logic [PENDING_W-1:0] unpopped;
+  logic open_only;
+
+  assign unpopped = written_r - popped_r;
+  assign open_only = (unpopped <= PENDING_W'(open_row_r)) &&
+      ((unpopped < PENDING_W'(1)) || (seq_itag_r[expect_seq_r] == seg_itag_r)) &&
+      ((unpopped < PENDING_W'(2)) || (seq_itag_r[expect_seq_r+SEQ_W'(1)] == seg_itag_r));
 
   // PROPERTIES
 `ifdef FORMAL
@@ -302,7 +320,7 @@ module fv_eoc_buffer
   a_view_prefix :
   assert property (@(posedge i_clk) !live_r || !i_rst_n || view_ok);
   a_empty_all_popped :
-  assert property (@(posedge i_clk) !live_r || !i_rst_n || !empty || popped_r == written_r);
+  assert property (@(posedge i_clk) !live_r || !i_rst_n || !empty || open_only);
   a_commit_ptr :
   assert property (@(posedge i_clk) !live_r || commit_ok);
   a_builder_rule :
@@ -312,6 +330,9 @@ module fv_eoc_buffer
 
   c_drained :
   cover property (@(posedge i_clk) live_r && i_rst_n && empty && popped_r >= PENDING_W'(6));
+  c_empty_open_pair :
+  cover property (@(posedge i_clk) live_r && i_rst_n && empty && popped_r != '0 &&
+      unpopped == PENDING_W'(2));
   c_sram_read :
   cover property (@(posedge i_clk) live_r && i_rst_n && u_dut.rd_row_valid_r);
 `ifdef FV_OVERFLOW
@@ -330,7 +351,7 @@ module fv_eoc_buffer
   a_view_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) view_ok);
   a_empty_all_popped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty |-> popped_r == written_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty |-> open_only);
   a_overflow_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow == expect_overflow_r);
   a_sram_bound :
