@@ -211,7 +211,8 @@ module sby_event_builder
   // SELECT ORDER
   // The followed entry is the first region popped from an EoC buffer into
   // the select's output register. Progress is counted only while every EoC
-  // buffer is empty, so that the next event has no entry left to wait for.
+  // buffer's empty flag is high, so that the next event has no stored entry
+  // left to wait for.
   localparam int unsigned PICK_GROUP_W = $clog2(NUM_GROUPS);
 
   logic pick;
