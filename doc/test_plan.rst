@@ -88,7 +88,9 @@ Features and tests
        ``top_col_errors``, ``top_col_answer_errors``, ``top_cut_to_tag``,
        ``top_counter_race``, ``top_random_occ``, ``top_write_meets_wait``,
        ``top_readout_pace``, ``top_timeout_write_exact``,
-       ``top_probe_younger_abort``
+       ``top_probe_younger_abort``, ``top_col_wrong_itag_after_reset``,
+       ``top_col_beats_across_reset``, ``top_col_late_after_clear``,
+       ``top_col_late_after_lap``
      - ``column_requests_cg``, ``column_answers_cg``, ``column_beats_cg``,
        ``column_events_cg``
    * - Watermark and EoC overflow
@@ -407,6 +409,57 @@ segment keeps a prefix of its regions in ccol and qrow order.
      - both extra triggers are refused, IN_FLIGHT reads 64 while held,
        TRIG_ACCEPTED counts 64 and TRIG_REFUSED 2 per round, and after
        release every event leaves in trigger order
+
+Wrong and late ITAGLs
+---------------------
+
+A reset keeps no record of the ITAGLs before it, so right after reset a
+beat for an ITAGL that the group has not closed since is counted, in either
+half of the ITAGL range. Once the group has closed an ITAGL, or a clear has
+passed it, a late beat for it is dropped without a count and flags nothing.
+For these tests the matrix model can put one beat with a chosen ITAGL into a
+gap of a read, one qrow above the read's last beat, and place single beats
+on an idle column. It can also send the beats that a column would have sent
+in the two cycles after ``o_mat_clear`` (a reset or a clear command), as
+beats that were already launched. The tests count those beats at the ports
+and take the expected counts from the rules above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - test
+     - stimulus
+     - expected at the ports
+   * - ``top_col_wrong_itag_after_reset``
+     - right after reset, trigger 0 (ITAGL 0) with qrows 20, 23, 26 and 29
+       in ccol 9, read with gaps, and in the gap after qrow 20 one beat of
+       qrow 21 with ITAGL 88 (seed 1), 64 (seed 2) or 127 (seed 3)
+     - COL_ERRORS reads 1 and COL_TIMEOUTS 0, the event carries the marker
+       and keeps its four regions, and the later events are whole
+   * - ``top_col_beats_across_reset``
+     - ITAGLs 0 to 59 empty and retired, then ITAGLs 60 to 79, each with
+       one column in group ITAGL mod 8, and a one-cycle reset while ITAGLs
+       60 to 67 each drain 80 regions, so that 16 launched beats of these
+       ITAGLs arrive in the two cycles after it. Then 70 triggers at 1e-3
+     - COL_ERRORS, read after those beats, equals the number of beats seen.
+       COL_TIMEOUTS reads 0, and after the 70 triggers COL_ERRORS has not
+       moved and every event is whole
+   * - ``top_col_late_after_clear``
+     - the same drains with ITAGLs 30 to 49 and a clear in place of the
+       reset, then ITAGLs 50 to 53 in ccol 15. Late beats on the idle ccol
+       15 for ITAGL 52 (closed after the clear) and 32 (cleared), and in
+       gaps of the reads of ITAGLs 54 and 55 for ITAGLs 53 and 32. There
+       are 56 triggers since reset, fewer than a lap
+     - COL_ERRORS reads 0 after the launched beats and after every late
+       beat, and every event after the clear is whole
+   * - ``top_col_late_after_lap``
+     - six triggers in ccol 15 and late beats for ITAGLs 5 and 2 on the
+       idle group, then 64 more triggers (70 since reset) and late beats for
+       ITAGLs 69 and 30, then late beats for ITAGLs 69 and 20 in gaps of the
+       reads of ITAGLs 70 and 71
+     - COL_ERRORS reads 0 after every late beat, and the events read with a
+       late beat in a gap are whole
 
 Requests that meet
 ------------------

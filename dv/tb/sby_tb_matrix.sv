@@ -41,6 +41,14 @@ module sby_tb_matrix (
   bit status_fake[MATRIX_CCOLS][$];
   sby_tb_drain kept_drains[$];
 
+  typedef struct {
+    longint due;
+    int itagl;
+    sby_tb_region_t region;
+    bit last;
+  } launched_beat_t;
+  launched_beat_t launched[MATRIX_CCOLS][$];
+
   // FAULT KNOBS, SET BY THE TESTS
   int wrong_status_use = -1;  // trigger index whose probe gets an extra answer with another ITAGL
   int wrong_status_ccol = 0;
@@ -129,6 +137,29 @@ module sby_tb_matrix (
     end
   endfunction
 
+  // A column has launched the beats of the next two cycles when it sees the
+  // clear, so they still arrive. A read seen in the cycle of the clear
+  // launches nothing.
+  function automatic void keep_launched_beats();
+    sby_tb_drain drain;
+    launched_beat_t beat;
+    longint due;
+    for (int c = 0; c < MATRIX_CCOLS; c++) begin
+      if (drains[c].size() == 0 || drains[c][0].read_cycle >= cycle) continue;
+      drain = drains[c][0];
+      due = (drain.next_due > cycle) ? drain.next_due : cycle + 1;
+      for (int i = 0; i < drain.regions.size() && due <= cycle + 2; i++) begin
+        beat.due = due;
+        beat.itagl = drain.itagl;
+        beat.region = drain.regions[i];
+        beat.last = (i == drain.regions.size() - 1);
+        launched[c].push_back(beat);
+        due++;
+        if (drain.beats_sent + i == 0) due += longint'(drain.stall_after_first);
+      end
+    end
+  endfunction
+
   // Bus faults that the block must drop, count and flag
   function automatic void inject_beat_error(
       int column, sby_tb_drain drain, sby_tb_region_t region, ref logic [47:0] beat_valid,
@@ -199,6 +230,7 @@ module sby_tb_matrix (
     sby_tb_drain drain;
     sby_tb_region_t region;
     sby_tb_trigger beat_use[MATRIX_CCOLS];
+    launched_beat_t launched_beat;
     int stray;
     int column;
     int read_column;
@@ -223,7 +255,16 @@ module sby_tb_matrix (
         drop_status(c, 0);
         emitted_status[c] = 1;
       end
-      if (drains[c].size() > 0 && drains[c][0].next_due <= cycle) begin
+      if (launched[c].size() > 0 && launched[c][0].due <= cycle) begin
+        launched_beat = launched[c].pop_front();
+        beat_valid[c] = 1'b1;
+        beat_itag[c] = 7'(launched_beat.itagl);
+        beat_qrow[c] = 8'(launched_beat.region.qrow);
+        beat_hitmap[c] = 16'(launched_beat.region.hitmap);
+        beat_tot[c] = launched_beat.region.tot;
+        beat_last[c] = launched_beat.last;
+        launched_beats++;
+      end else if (drains[c].size() > 0 && drains[c][0].next_due <= cycle) begin
         drain = drains[c][0];
         region = drain.regions.pop_front();
         beat_valid[c] = 1'b1;
@@ -243,6 +284,7 @@ module sby_tb_matrix (
                             beat_tot, beat_last);
         beat_use[c]   = drain.use_of;
         beat_cycle[c] = cycle;
+        drain.last_qrow = region.qrow;
         drain.beats_sent++;
         drain.last_activity = cycle;
         drain.next_due = cycle + 1;
@@ -254,8 +296,35 @@ module sby_tb_matrix (
           for (int i = kept_drains.size() - 1; i >= 0; i--)
           if (kept_drains[i] == drain) kept_drains.delete(i);
         end
+      end else if (drains[c].size() > 0 && drains[c][0].use_of.index == gap_beat_use &&
+                   c == gap_beat_ccol - 1 && drains[c][0].beats_sent == gap_beat_after &&
+                   gap_beat_sent < 0) begin
+        // Beat with a chosen ITAGL in a gap of the read, one qrow above its last beat
+        beat_valid[c] = 1'b1;
+        beat_itag[c] = 7'(gap_beat_itagl);
+        beat_qrow[c] = 8'(drains[c][0].last_qrow + 1);
+        beat_hitmap[c] = 16'(1 + timing_rng.below('hFFFF));
+        beat_tot[c] = {timing_rng.next(), timing_rng.next()};
+        beat_last[c] = 1'b0;
+        gap_beat_sent = cycle;
       end
     end
+
+    // Single beats placed by the tests
+    foreach (extra_beats[i]) begin
+      if (extra_beats[i].at != cycle) continue;
+      column = extra_beats[i].ccol - 1;
+      if (beat_valid[column])
+        tb_fail($sformatf("extra beat on ccol %0d in cycle %0d meets a beat of the column",
+                          column + 1, cycle));
+      beat_valid[column] = 1'b1;
+      beat_itag[column] = 7'(extra_beats[i].itagl);
+      beat_qrow[column] = 8'(extra_beats[i].qrow);
+      beat_hitmap[column] = 16'(extra_beats[i].hitmap);
+      beat_tot[column] = {timing_rng.next(), timing_rng.next()};
+      beat_last[column] = extra_beats[i].last;
+    end
+    while (extra_beats.size() > 0 && extra_beats[0].at <= cycle) void'(extra_beats.pop_front());
 
     // Stray copy of the group's beat on another column, at a chosen cycle
     if (stray_beat_cycle == cycle) begin
@@ -505,6 +574,7 @@ module sby_tb_matrix (
 
     // Clear, after the strobe of the same cycle
     if (i_mat_clear) begin
+      if (launch_through_clear) keep_launched_beats();
       drop_everything();
       sb.on_clear(cycle);
     end

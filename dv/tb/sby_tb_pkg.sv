@@ -260,6 +260,16 @@ package sby_tb_pkg;
 
   localparam sby_tb_format_t RESET_FORMAT = 8'b0_00_00_0_1_0;
 
+  // One beat that a test places on a column in a chosen cycle
+  typedef struct {
+    longint at;
+    int ccol;
+    int itagl;
+    int qrow;
+    int hitmap;
+    bit last;
+  } sby_tb_extra_beat_t;
+
   typedef enum int {
     STALL_NONE,
     STALL_STATUS,
@@ -313,6 +323,14 @@ package sby_tb_pkg;
   int burst_status_itagl = 0;  // ITAGL of the stray status answers
   bit burst_beats = 0;  // the burst also copies the read column's beat to the others
   int burst_errors = 0;  // answers and beats the burst put on the bus
+  int gap_beat_use = -1;  // trigger index whose read gets one beat with gap_beat_itagl in a gap
+  int gap_beat_ccol = 0;
+  int gap_beat_after = 1;  // beats of the read before that gap
+  int gap_beat_itagl = 0;
+  longint gap_beat_sent = -1;  // cycle the beat went out
+  bit launch_through_clear = 0;  // beats due in the two cycles after o_mat_clear still arrive
+  int launched_beats = 0;  // beats sent that way
+  sby_tb_extra_beat_t extra_beats[$];  // in cycle order
   bit ser_ready_after_reset = 0;  // lane 0 is ready in the first cycle after a reset
   longint ser_ready_taken = -1;  // cycle lane 0 took a block on that forced ready
   int first_block_lane = -1;  // lane of the first block of the epoch other than idle

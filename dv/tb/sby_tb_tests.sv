@@ -2454,6 +2454,7 @@ module sby_tb_tests (
   `include "sby_tb_tests_meet_exact.svh"
   `include "sby_tb_tests_review.svh"
   `include "sby_tb_tests_probe.svh"
+  `include "sby_tb_tests_itagl.svh"
   `include "sby_tb_tests_link_patterns.svh"
   `include "sby_tb_tests_link.svh"
   `include "sby_tb_hist.svh"
@@ -2528,6 +2529,7 @@ module sby_tb_tests (
         if (!found) run_meet_test(test_name, found);
         if (!found) run_review_test(test_name, found);
         if (!found) run_probe_test(test_name, found);
+        if (!found) run_itagl_test(test_name, found);
         if (!found) run_link_pattern_test(test_name, found);
         if (!found) run_link_test(test_name, found);
         if (!found) run_hist_test(test_name, found);
