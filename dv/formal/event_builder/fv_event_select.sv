@@ -16,6 +16,7 @@ module fv_event_select
     input sby_entry_t [NUM_GROUPS-1:0]      i_wr_ent,
     input logic       [NUM_GROUPS-1:0]      i_close_empty,  // end a segment without entries
     input logic       [NUM_GROUPS-1:0]      i_show,         // show every held entry
+    input logic       [NUM_GROUPS-1:0]      i_open_row,     // empty flag leaves out the open row
     input logic                             i_watch,        // follow the entry written now
     input logic       [GROUP_W_FV-1:0]      i_watch_group,
     input logic                             i_ready,
@@ -30,6 +31,10 @@ module fv_event_select
   // The committed pointer is the writer's ITAG, so it passes a segment as
   // soon as the segment's last entry is stored. Stored entries reach the view
   // only with i_show, which stands in for the prefetch of a long segment.
+  // With i_open_row the empty flag is also high when the only stored entries
+  // are one or two unshown entries of the segment being written, as the
+  // buffer's flag is over a lone open combining row. The choice is left free
+  // so that the stricter flag stays covered.
   sby_entry_t [NUM_GROUPS-1:0][BUF_DEPTH-1:0] buf_r;
   logic [NUM_GROUPS-1:0][BUF_CNT_W-1:0] buf_count_r;
   itagl_t [NUM_GROUPS-1:0] wr_itag_r;  // segment being written
@@ -42,14 +47,23 @@ module fv_event_select
 
   logic [NUM_GROUPS-1:0][EOC_VIEW-1:0] view_valid;
   logic [NUM_GROUPS-1:0][POP_W-1:0] view_pop;
+  logic [NUM_GROUPS-1:0] open_only;
   logic [NUM_GROUPS-1:0] buf_empty;
+  logic [NUM_GROUPS-1:0] drained;
   logic clear;
 
   assign clear = CLEAR && i_clear;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      buf_empty[g] = buf_count_r[g] == '0;
+      open_only[g] = (buf_count_r[g] <= BUF_CNT_W'(2)) && (shown_r[g] == '0);
+      for (int k = 0; k < BUF_DEPTH; k++) begin
+        if ((BUF_CNT_W'(k) < buf_count_r[g]) && (buf_r[g][k].itag != wr_itag_r[g])) begin
+          open_only[g] = 1'b0;
+        end
+      end
+      buf_empty[g] = (buf_count_r[g] == '0) || (i_open_row[g] && open_only[g]);
+      drained[g] = (shown_r[g] == buf_count_r[g]) || buf_empty[g];
       for (int j = 0; j < EOC_VIEW; j++) begin
         view_valid[g][j] = BUF_CNT_W'(j) < shown_r[g];
       end
@@ -258,7 +272,7 @@ module fv_event_select
       .i_pick_ent      (i_wr_ent[i_watch_group]),
       .i_alloc_ptr     (alloc_r),
       .i_commit_ptr    (wr_itag_r),
-      .i_drained       (shown_r == buf_count_r)
+      .i_drained       (&drained)
   );
 
   // ASSUMPTIONS
@@ -297,5 +311,25 @@ module fv_event_select
     assume property (@(posedge i_clk) !i_close_empty[g] ||
         (!i_write[g] && !wr_open_r[g] && (wr_itag_r[g] != alloc_r)));
   end
+
+  // COVER
+  // An event that starts and ends in one beat is loaded while group 0 holds
+  // only an unshown open row, so the walk decided it on the flag.
+  logic open_load_r;
+  logic beat_end;
+
+  always_ff @(posedge i_clk) begin
+    open_load_r <= i_rst_n && !clear && buf_empty[0] && (buf_count_r[0] != '0) &&
+        (!sel_valid || i_ready);
+  end
+
+  always_comb begin
+    beat_end = 1'b0;
+    for (int k = 0; k < BEAT_SLOTS; k++) beat_end = beat_end || sel_beat.slot[k].ev_end;
+  end
+
+  c_open_row :
+  cover property (@(posedge i_clk) i_rst_n && open_load_r && sel_valid &&
+      sel_beat.slot[0].ev_start && beat_end);
 
 endmodule
