@@ -8,6 +8,8 @@ module tb_event_builder;
   localparam int STALL_LIMIT = 5000;
   localparam int NUM_SETS = 8;
   localparam real MIN_REGION_RATE = 2.3;
+  localparam longint MIN_OPEN_ROW_CYCLES = 10000;
+  localparam longint MIN_OPEN_ALL_CYCLES = 500;
 
   // EVENT MODES
   localparam int MODE_NORMAL = 0;
@@ -125,6 +127,7 @@ module tb_event_builder;
   int visible[NUM_GROUPS];
   int write_seq[NUM_GROUPS];
   int write_pos[NUM_GROUPS];
+  bit wait_older[NUM_GROUPS];  // next write waits for the older events to leave
 
   // KNOBS
   int unsigned seed;  // from +SEED
@@ -136,6 +139,8 @@ module tb_event_builder;
   int view_step;  // entries added to a view per cycle, random 0 to 2 when negative
   int write_pct;
   int commit_pct;
+  bit row_hold;  // open combining row kept out of the view
+  int open_wait_pct;  // segments whose writer waits on its open row
   int profile;
   bit hold;
   itagl_t hold_ptr;
@@ -176,6 +181,9 @@ module tb_event_builder;
   int events_done;
   int max_stream_seen;
   int starts_ts_fmt;  // event starts in streams with FORMAT.TIMESTAMP
+  longint open_row_cycles;  // a flag high over a younger open row
+  longint open_all_cycles;  // every flag high, an open row among them
+  longint open_wait_cycles;  // writer cycles spent waiting on an open row
 
   // REPORTING
   task automatic fail(input string reason);
@@ -564,11 +572,21 @@ module tb_event_builder;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       stored[g].delete();
-      visible[g]   = 0;
-      write_seq[g] = alloc_seq;
-      write_pos[g] = 0;
+      visible[g]    = 0;
+      write_seq[g]  = alloc_seq;
+      write_pos[g]  = 0;
+      wait_older[g] = 1'b0;
     end
   endtask
+
+  // Entries of the segment being written that sit in the open combining row.
+  // Rows pair a segment's entries from its first, and a segment end closes
+  // the row.
+  function automatic int open_count(input int group);
+    if ((write_seq[group] >= alloc_seq) || (write_pos[group] == 0)) return 0;
+    if (events[write_seq[group]].ents[group][write_pos[group]-1].seg_end) return 0;
+    return ((write_pos[group] - 1) % 2) + 1;
+  endfunction
 
   // ONE CYCLE
   task automatic drive();
@@ -588,16 +606,30 @@ module tb_event_builder;
         ent[g][j] = ent_valid[g][j] ? stored[g][j] : '0;
       end
       commit_ptr[g] = hold ? hold_ptr : itagl_t'(write_seq[g]);
-      eoc_empty[g]  = !hold && (stored[g].size() == 0);
+      eoc_empty[g]  = !hold && (stored[g].size() <= open_count(g)) && (visible[g] == 0);
     end
   endtask
 
   task automatic sample ();
     bit fire;
+    bit open_row;
+    bit all_empty;
     int count;
+    int shown_max;
 
     if (clk_req) req_cycles++;
     measured_cycles++;
+
+    // Flags high over the open row of a segment younger than the oldest
+    // event still in the builder
+    open_row  = 1'b0;
+    all_empty = 1'b1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (eoc_empty[g] && (stored[g].size() > 0) && (retire_seq < write_seq[g])) open_row = 1'b1;
+      all_empty &= eoc_empty[g];
+    end
+    if (open_row) open_row_cycles++;
+    if (open_row && all_empty) open_all_cycles++;
 
     fire = out_valid && out_ready;
     if (fire) begin
@@ -620,19 +652,30 @@ module tb_event_builder;
 
     if (clear_now) apply_clear();
 
-    // Writers, one entry or one commit per cycle per group
+    // Writers, one entry or one commit per cycle per group. A waiting writer
+    // adds nothing to its open row until every older event has left, as a
+    // column read can wait on the buffer's free space.
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if ((write_seq[g] < alloc_seq) && ($urandom_range(99) < write_pct)) begin
         if (write_pos[g] < events[write_seq[g]].ents[g].size()) begin
-          stored[g].push_back(events[write_seq[g]].ents[g][write_pos[g]]);
-          write_pos[g]++;
+          if (wait_older[g] && (open_count(g) > 0) && (retire_seq < write_seq[g])) begin
+            open_wait_cycles++;
+          end else begin
+            stored[g].push_back(events[write_seq[g]].ents[g][write_pos[g]]);
+            write_pos[g]++;
+          end
         end else if ($urandom_range(99) < commit_pct) begin
           write_seq[g]++;
-          write_pos[g] = 0;
+          write_pos[g]  = 0;
+          wait_older[g] = (open_wait_pct > 0) && ($urandom_range(99) < open_wait_pct);
         end
       end
+
+      // A shown entry stays shown
+      shown_max = stored[g].size() - (row_hold ? open_count(g) : 0);
+      if (shown_max < visible[g]) shown_max = visible[g];
       visible[g] += (view_step < 0) ? $urandom_range(2) : view_step;
-      if (visible[g] > stored[g].size()) visible[g] = stored[g].size();
+      if (visible[g] > shown_max) visible[g] = shown_max;
       if (visible[g] > EOC_VIEW) visible[g] = EOC_VIEW;
     end
 
@@ -763,6 +806,7 @@ module tb_event_builder;
     real req_duty;
     longint follow_before;
     int clears_done;
+    longint phase_start;
 
     set_eps = '{4, 3, 1, 16, 5, 2, 16, 7};
     set_limit = '{0, 24, 0, 10, 0, 40, 0, 6};
@@ -777,6 +821,8 @@ module tb_event_builder;
     view_step = -1;
     write_pct = 80;
     commit_pct = 70;
+    row_hold = 1'b0;
+    open_wait_pct = 0;
     profile = PROFILE_MIXED;
     hold = 1'b0;
     hold_ptr = '0;
@@ -799,13 +845,17 @@ module tb_event_builder;
     max_stream_seen = 0;
     open_ccol_sent = 1'b0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      visible[g]   = 0;
-      write_seq[g] = 0;
-      write_pos[g] = 0;
+      visible[g]    = 0;
+      write_seq[g]  = 0;
+      write_pos[g]  = 0;
+      wait_older[g] = 1'b0;
     end
     foreach (tag_table[i]) tag_table[i] = '0;
     foreach (ts_table[i]) ts_table[i] = '0;
     starts_ts_fmt = 0;
+    open_row_cycles = 0;
+    open_all_cycles = 0;
+    open_wait_cycles = 0;
     hist_cycle.push_back(0);
     hist_set.push_back(0);
 
@@ -916,6 +966,25 @@ module tb_event_builder;
     drain();
     $display("phase random clears: %0d events", events_done);
 
+    // Open rows held out of the view, with writers waiting on them. When
+    // every writer waits, every group can hold just an open row, and the
+    // builder's own progress check counts too.
+    write_cfg(4);
+    row_hold = 1'b1;
+    open_wait_pct = 50;
+    phase_start = cycle_count;
+    traffic(300, 150);
+    profile = PROFILE_DENSE;
+    traffic(100, 100);
+    profile = PROFILE_COLUMNS;
+    open_wait_pct = 100;
+    traffic(200, 100);
+    profile = PROFILE_MIXED;
+    row_hold = 1'b0;
+    open_wait_pct = 0;
+    $display("phase open rows: %0d events in %0d cycles, %0d writer cycles waiting on an open row",
+             events_done, cycle_count - phase_start, open_wait_cycles);
+
     // Low occupancy: the clock request must fall between events
     write_cfg(0);
     profile = PROFILE_SPARSE;
@@ -937,6 +1006,12 @@ module tb_event_builder;
     end
     if (starts_ts_fmt == 0 || starts_ts_fmt == events_done)
       fail($sformatf("%0d of %0d events in streams with timestamps", starts_ts_fmt, events_done));
+    if ((open_row_cycles < MIN_OPEN_ROW_CYCLES) || (open_all_cycles < MIN_OPEN_ALL_CYCLES)) begin
+      fail($sformatf("%0d cycles with a flag high over an open row, %0d with every flag high",
+                     open_row_cycles, open_all_cycles));
+    end
+    $display("open rows: %0d cycles with a flag high over a younger open row, %0d with every flag high",
+             open_row_cycles, open_all_cycles);
     $display("summary: %0d events, %0d beats, %0d regions, %0d hit-limit truncations", events_done,
              beats_out, regions_out, strobes_seen);
     $display("timestamps: %0d event starts checked, %0d in streams with FORMAT.TIMESTAMP",
