@@ -35,7 +35,7 @@ module sby_event_order_check
     // EVENT READY TO LEAVE
     input itagl_t                      i_alloc_ptr,
     input itagl_t     [NUM_GROUPS-1:0] i_commit_ptr,
-    input logic                        i_drained      // every stored entry is in view
+    input logic                        i_drained      // every EoC empty flag is high
 );
 
   localparam int unsigned SEEN_W = 2;
