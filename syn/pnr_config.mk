@@ -66,6 +66,15 @@ ifeq ($(SBY_UNIT),eoc_buffer)
 export POST_GLOBAL_ROUTE_TCL = $(SBY_ROOT)/syn/pnr_grt_hold.tcl
 endif
 
+# CLOCK PORT
+# The EoC buffer's view outputs and pop input carry minimum delays close to
+# the unit's own clock latency, so its hold repair needs that latency right
+# before detailed routing. The clock port is placed next to the register
+# tree's root (syn/pnr_io_clock.tcl), which keeps the root wire short.
+ifeq ($(SBY_UNIT),eoc_buffer)
+export PRE_IO_PLACEMENT_TCL = $(SBY_ROOT)/syn/pnr_io_clock.tcl
+endif
+
 # POWER GRID
 export PDN_TCL = $(SBY_ROOT)/syn/pnr_pdn.tcl
 
