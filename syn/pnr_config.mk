@@ -67,11 +67,11 @@ export POST_GLOBAL_ROUTE_TCL = $(SBY_ROOT)/syn/pnr_grt_hold.tcl
 endif
 
 # CLOCK PORT
-# The EoC buffer's view outputs and pop input carry minimum delays close to
-# the unit's own clock latency, so its hold repair needs that latency right
-# before detailed routing. The clock port is placed next to the register
-# tree's root (syn/pnr_io_clock.tcl), which keeps the root wire short.
-ifeq ($(SBY_UNIT),eoc_buffer)
+# The EoC view and the builder's pop carry minimum delays close to the units'
+# own clock latency, so their hold repair needs that latency right before
+# detailed routing. Their clock port is placed on the edge nearest the flops
+# (syn/pnr_io_clock.tcl), which keeps the root wire short.
+ifneq ($(filter event_builder eoc_buffer,$(SBY_UNIT)),)
 export PRE_IO_PLACEMENT_TCL = $(SBY_ROOT)/syn/pnr_io_clock.tcl
 endif
 

@@ -1,11 +1,34 @@
-# Clock port next to the middle of the left edge
+# Clock port on the edge nearest the flops
 
-# The register tree's root buffer is placed near the core's middle. With the
-# port at a corner, the global route's estimate of that long root wire was
-# 0.2 ns slower at the fast corner than the extracted wire, so the hold
+# CTS places the register tree's root near the middle of the flops. With the
+# clock port far from it, the global route's estimate of the root wire was
+# about 0.2 ns slower at the fast corner than the extracted wire, so the hold
 # repair padded the inputs against a latency the layout did not have and left
-# the view outputs short of their hold.
-set die [ord::get_die_area]
-set middle [expr {([lindex $die 1] + [lindex $die 3]) / 2.0}]
-set_io_pin_constraint -pin_names {i_clk} \
-  -region "left:[expr {$middle - 50.0}]-[expr {$middle + 50.0}]"
+# outputs with a minimum delay short of their hold. The port goes on the edge
+# nearest the flops' centroid after the first global placement.
+set block [ord::get_db_block]
+set sum_x 0.0
+set sum_y 0.0
+set flops 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isSequential]} {
+    lassign [$inst getLocation] x y
+    set sum_x [expr {$sum_x + $x / 1000.0}]
+    set sum_y [expr {$sum_y + $y / 1000.0}]
+    incr flops
+  }
+}
+lassign [ord::get_die_area] die_x0 die_y0 die_x1 die_y1
+set x [expr {$sum_x / $flops}]
+set y [expr {$sum_y / $flops}]
+
+# EDGE AND SPAN
+set edges [list \
+  [list left [expr {$x - $die_x0}] $y] \
+  [list right [expr {$die_x1 - $x}] $y] \
+  [list bottom [expr {$y - $die_y0}] $x] \
+  [list top [expr {$die_y1 - $y}] $x]]
+lassign [lindex [lsort -real -index 1 $edges] 0] edge distance along
+set region "$edge:[expr {$along - 50.0}]-[expr {$along + 50.0}]"
+puts "clock port region $region, [format %.0f $distance] um from the flops' centroid"
+set_io_pin_constraint -pin_names {i_clk} -region $region
