@@ -520,8 +520,9 @@ or a weakness found, with its reason. No test is in
 - The event builder's select proofs are bounded (depth 9, and 14 for
   progress), at 2 groups with at most 2 or 3 events in the select, a
   constant configuration and no clear except in `order_clear`. In
-  simulation the progress property counts only while every EoC buffer is
-  empty, with a bound of 2 cycles, and the rule that a followed flag-only
+  simulation the progress property counts only while every EoC buffer's
+  empty flag is high, which leaves out an open combining row, with a bound
+  of 2 cycles, and the rule that a followed flag-only
   entry ends its event truncated is reached in formal only.
 - The hit-limit and mark proofs drive no clear (clears are checked in
   simulation only), prove the hit limit unbounded for limits 0 to 31 and
