@@ -2452,6 +2452,7 @@ module sby_tb_tests (
   `include "sby_tb_tests_collide.svh"
   `include "sby_tb_tests_meet.svh"
   `include "sby_tb_tests_meet_exact.svh"
+  `include "sby_tb_tests_watermark.svh"
   `include "sby_tb_tests_review.svh"
   `include "sby_tb_tests_probe.svh"
   `include "sby_tb_tests_link_patterns.svh"
@@ -2527,6 +2528,7 @@ module sby_tb_tests (
         if (!found) run_collide_test(test_name, found);
         if (!found) run_meet_test(test_name, found);
         if (!found) run_review_test(test_name, found);
+        if (!found) run_watermark_test(test_name, found);
         if (!found) run_probe_test(test_name, found);
         if (!found) run_link_pattern_test(test_name, found);
         if (!found) run_link_test(test_name, found);
