@@ -95,7 +95,8 @@ Features and tests
      - ``top_eoc_overflow``, ``top_eoc_overflow_oldest``,
        ``top_eoc_overflow_held``, ``top_cut_to_tag``, ``top_write_meets_wait``,
        ``top_watermark_write_exact``, ``top_watermark_raise``,
-       ``unit_eoc_buffer``
+       ``top_watermark_raised_mid``, ``top_watermark_384_idle``,
+       ``top_watermark_high_random``, ``unit_eoc_buffer``
      - ``truncation_cg``, ``counters_cg``
    * - Event order, regions, islast and isneighbor
      - every top test, ``unit_event_builder``
@@ -407,6 +408,50 @@ segment keeps a prefix of its regions in ccol and qrow order.
      - both extra triggers are refused, IN_FLIGHT reads 64 while held,
        TRIG_ACCEPTED counts 64 and TRIG_REFUSED 2 per round, and after
        release every event leaves in trigger order
+
+Watermark at 384 and above
+--------------------------
+
+Above 384 the watermark lets only the oldest trigger start a read, and at
+384 a younger trigger's read starts only while its group shows all 384 slots
+free. These tests set such a value while younger triggers are part way
+through their readout, and every event must still leave in trigger order.
+After the last command of a trial, IN_FLIGHT is read every 40 cycles, and
+the test fails when a read finds events in flight and no data block has come
+for more than 2,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - test
+     - stimulus
+     - expected at the ports
+   * - ``top_watermark_raised_mid``
+     - one lane, EOC_WATERMARK 325, four triggers three cycles apart with
+       46 regions in ccol 18, then one to three in ccol 38, then two in
+       ccol 39 and one in each of ccol 15 and 16, then one in each of ccol 1
+       to 4 and 20. A write of 509, 384, 385, 448 or 512 holds from 7 to 12
+       cycles after the fourth strobe, one trial per value and cycle
+     - every event leaves, whole and in trigger order. At least one write
+       holds after the fourth event's read of ccol 1 and before its read of
+       ccol 4. Above 384, no read of the fourth event in group 0 under the
+       new value comes before the third event's last read in group 2
+   * - ``top_watermark_384_idle``
+     - the same four triggers after EOC_WATERMARK 384 is written on the
+       idle chip, with one, two and three regions in ccol 38, then after 450
+       and after 512
+     - every event leaves, whole and in trigger order
+   * - ``top_watermark_high_random``
+     - one lane, 24 rounds of 4 to 12 triggers of random clusters at an
+       occupancy of 1e-4, 3e-4 or 1e-3, with 0 to 11 idle symbols between
+       them and a random hit-map mode and EVENTS_PER_STREAM. A round
+       starts with EOC_WATERMARK from 200 to 383 (384 in every fourth
+       round), and a value from 384 to 512 is written before a random
+       trigger or after the last. Seeds 1 to 3
+     - every event of a round leaves before the next round starts, every
+       hit is decoded exactly once, and COL_TIMEOUTS, COL_ERRORS and
+       EOC_OVERFLOW read 0
 
 Requests that meet
 ------------------
