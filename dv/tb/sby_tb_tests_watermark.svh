@@ -41,7 +41,8 @@
 
   function automatic string second_event(int regions);
     /*verilator no_inline_task*/
-    return $sformatf("%0d region%s in the second event", regions, (regions == 1) ? "" : "s");
+    if (regions == 1) return "1 region in the second event";
+    return $sformatf("%0d regions in the second event", regions);
   endfunction
 
   // Events in flight must keep leaving. IN_FLIGHT is polled, and a poll
