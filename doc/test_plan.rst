@@ -166,11 +166,12 @@ Features and tests
        ``top_clear_busy_units``, ``top_clear_event_end``
      - ``clears_cg``, ``strobe_with_clear``, ``clear_stages_cg``
    * - Reset and the first cycles after it
-     - ``top_reset_mid_traffic``, ``top_cmd_errors``, every top test
+     - ``top_reset_mid_traffic``, ``top_cmd_errors``,
+       ``top_reset_short_gate_off``, every top test
      - ``resets_cg``, the reset cover properties
    * - Clock gating and upsets
      - ``top_power_low_occ``, ``top_power_low_occ_four_lanes``,
-       ``top_power_high_occ``, ``top_upsets``
+       ``top_power_high_occ``, ``top_upsets``, ``top_reset_short_gate_off``
      - none at the ports (``counters_cg`` for SEU_CORRECTED)
    * - Self-triggered mode, timestamps and their meetings
      - the tests under "Self-triggered mode" below
@@ -314,6 +315,15 @@ Corner cases
      - ``top_reset_mid_traffic``, every top test
      - ``sync_first_after_reset``, ``command_second_after_reset``,
        ``block_first_after_reset``
+   * - Reset of 1 to 4 cycles placed 50 to 150 cycles after the first of
+       up to 20 triggers at 2e-4 on one lane, then sync, 10 to 310 idle
+       cycles and GATE_EN cleared, then 20 triggers and reads with gating
+       off. Each run has 35 such resets, 20 of one cycle (five at each
+       phase of the lane's four-cycle takes), and every second one has a
+       POWER read right after sync
+     - ``top_reset_short_gate_off``
+     - ``resets_cg``, ``sync_first_after_reset``,
+       ``command_second_after_reset``
    * - Write and read of one register back to back, in both orders and
        with two writes between, for every configuration register, a
        counter and two read-only registers, and writes that land while the

@@ -1967,6 +1967,99 @@ module sby_tb_tests (
     finish_checks();
   endtask
 
+  // SHORT RESET, THEN GATING OFF
+  // The whole sequence is queued at once, so the reset lands exactly
+  // reset_at cycles after the first trigger symbol. Triggers that would not
+  // end two cycles before it are left out, so every trigger is decided
+  // outside the reset.
+  task automatic short_reset_gate_off(int reset_cycles, int reset_at, int phase, int idle,
+                                      bit first_read);
+    /*verilator no_inline_task*/
+    int ready_phase = tb_top.g_lane[0].u_serializer.phase;
+    int queued = 0;
+    int sent = 0;
+    int gap;
+    int read_id;
+    int outstanding;
+
+    // Traffic with gating on
+    reg_write(ADDR_POWER, 1);
+    reg_write(ADDR_FORMAT, 'h01);
+    sb.gen.occupancy = 2e-4;
+
+    // Lane 0 takes a block once every four cycles, so the last reset cycle is
+    // placed at the given phase of those takes.
+    while ((cycle + reset_at + reset_cycles + 4 - ready_phase) % 4 != phase) @(negedge i_clk);
+    while (sent < 20) begin
+      gap = test_rng.below(5);
+      if (queued + 5 + gap > reset_at) break;
+      send_trigger(test_rng.below(256));
+      cmd_idle(gap);
+      queued += 3 + gap;
+      sent++;
+    end
+    cmd_idle(reset_at - queued);
+
+    // Reset, sync, an optional read, idle, then GATE_EN cleared
+    cmd_reset(reset_cycles);
+    cmd_sync();
+    read_id = sb.next_read_id;
+    if (first_read) cmd_read(ADDR_POWER);
+    cmd_idle(idle);
+    cmd_write(ADDR_POWER, 0);
+    while (cmd_rst_n.size() > 0 && cmd_rst_n[0]) @(negedge i_clk);
+    outstanding = sb.accepted.size() - sby_dec_num_events();
+    $display("reset of %0d cycles at phase %0d, %0d cycles after the first trigger, %0d triggers before it, %0d outstanding, %0d idle cycles before the POWER write%s",
+             reset_cycles, phase, reset_at, sent, outstanding, idle,
+             first_read ? ", POWER read right after sync" : "");
+    if (outstanding == 0) tb_fail("no event was outstanding when the reset began");
+    wait_cmds();
+
+    if (first_read && sb.next_read_id != read_id + 1)
+      tb_fail("the read right after sync was not decoded");
+    reg_expect(ADDR_POWER, 0, "with gating off");
+    if (first_read && sb.read_value[read_id] != 1)
+      tb_fail($sformatf("POWER right after the reset reads %0d", sb.read_value[read_id]));
+    reg_expect(ADDR_IN_FLIGHT, 0, "before the triggers with gating off");
+
+    // Triggers and reads with gating off
+    send_triggers(20, 3, 30);
+    drain();
+    if (sb.trigger_outcome.size() != 20) tb_fail("not every trigger was decoded");
+    foreach (sb.trigger_outcome[i])
+      if (sb.trigger_outcome[i] != 1) tb_fail($sformatf("trigger %0d with gating off refused", i));
+    reg_expect(ADDR_TRIG_ACCEPTED, 20, "with gating off");
+    reg_expect(ADDR_CMD_ERRORS, 0, "with gating off");
+    reg_expect(ADDR_POWER, 0, "after the triggers with gating off");
+    finish_checks();
+  endtask
+
+  // A one-cycle reset leaves the block as traffic left it at the edge that
+  // ends the reset, so each round runs it at all four phases.
+  task automatic test_reset_short_gate_off();
+    /*verilator no_inline_task*/
+    int runs = 0;
+    int reset_at;
+    int idle;
+    for (int round = 0; round < 5; round++) begin
+      for (int c = 0; c < 7; c++) begin
+        reset_at = 50 + test_rng.below(101);
+        idle = 10 + test_rng.below(301);
+        if (runs == 0) begin
+          reset_at = 50;
+          idle = 10;
+        end
+        if (runs == 34) begin
+          reset_at = 150;
+          idle = 310;
+        end
+        if (c < 4) short_reset_gate_off(1, reset_at, c, idle, runs % 2 == 1);
+        else short_reset_gate_off(c - 2, reset_at, (round + c) % 4, idle, runs % 2 == 1);
+        runs++;
+      end
+    end
+  endtask
+
   // HELPERS FOR THE FAULT TESTS
   function automatic int ccol_regions(int index, int ccol);
     /*verilator no_inline_task*/
@@ -2514,6 +2607,7 @@ module sby_tb_tests (
       "eoc_overflow_oldest": test_eoc_overflow_oldest();
       "eoc_overflow_held": test_eoc_overflow_held();
       "reset_first_cycle": test_reset_first_cycle();
+      "reset_short_gate_off": test_reset_short_gate_off();
       "col_answer_errors": test_col_answer_errors();
       "cmd_cut_read": test_cmd_cut_read();
       "backlog_n_sweep": test_backlog_n_sweep();
