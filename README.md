@@ -182,40 +182,41 @@ testbenches.
 | Planted faults | 57 of 61 killed, 3 proved equivalent and 1 waived, none survived (28 rows of the first draw, 10 over the link test lines, 10 over the histogram, the registers' new lines, the status capture and the top's fork, 12 over the self-triggered mode and 1 over the select's per-start slot decode). M25 left the table when the select line it planted was replaced. M06 is proved equivalent by Yosys `equiv_induct`, M31 and M54 by eqy, and M53 is waived | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
 | Formal checks | 42 of 42 tasks pass (13 unbounded proofs, 14 bounded at depth 4 to 40, 15 covers), the self-trigger unit's three tasks and the timestamp counter's two among them | all pass | `make formal` |
 | CI wall time, `.ci/run` on a clean clone, empty HOME | 20.0 minutes on the 8 cores with no other heavy job (lint 9 s, elab 5 s, test 753 s, mutants 269 s, formal 144 s, coverage 18 s), 295 passed, 0 failed. Not timed on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
-| Whole block: cells, flops, area | 300,457 cells, 37,085 flops, 7.29 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
-| Event builder and the eight EoC buffers (without SRAM) | 134,548 cells (24,920 and 109,628), from 144,008 before the EoC view was registered and 192,465 with the builder's entry queues | under 140,000 | `make synth` |
-| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (28,943 buffers), before placement | +3.89 ns (column beat ITAGL to abort), no failing endpoint, reset +5.26 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
+| Whole block: cells, flops, area | 311,053 cells, 37,093 flops, 7.26 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
+| Event builder and the eight EoC buffers (without SRAM) | 145,853 cells (24,683 and 121,170). The EoC buffers' standard-cell area fell from 1,862,291 to 1,845,941 um^2 with the empty flag that leaves out the open row, while their cell count rose by 11,542 | under 140,000 | `make synth` |
+| Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (31,303 buffers), before placement | +3.875 ns (column status ITAGL to abort), no failing endpoint, reset +5.266 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
 | Triplicated flops left after synthesis | 5,094 = 3 x 1,698 protected bits (the timestamp table's 1,024 bits, the counter's 16, the self-triggered registers' 28 and `AGG_CTRL`'s 3 among them) | 3 per bit | `make synth` |
-| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 19 of 19 units, from +0.374 ns (EoC buffer, pop to the ring, with the SRAM's slow Liberty) to +5.82 ns (block splitter). Next are the lane distributor at +0.52 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +0.980 ns on its path from the view to the pop, the aggregation input +1.31 ns (FIFO head to `o_data`), the self-trigger unit +5.75 ns, the timestamp counter +1.16 ns, the trigger manager +1.29 ns, the ToT histogram +1.71 ns and the registers +1.29 ns. Before sizing, with the reset cut, the EoC buffer shows +0.261 ns, the event builder +0.751 ns, and the other 17 units +0.57 to +5.81 ns | at least 0 | `make unit-timing` |
+| Per-unit worst setup slack at 12.5 ns, slow corner, with the port budgets of `syn/constraint.sdc`, after buffering and sizing (zero wire length, ideal clock, reset timed) | met: 19 of 19 units, from +0.061 ns (EoC buffer, pop to the ring's view flops, with the SRAM's slow Liberty) to +5.82 ns (block splitter). Next are the lane distributor at +0.52 ns (reset to lane power-down), the power controller at +0.58 ns and the lane framer at +0.73 ns. The event builder shows +0.980 ns on its path from the view to the pop, the aggregation input +1.31 ns (FIFO head to `o_data`), the self-trigger unit +5.75 ns, the timestamp counter +1.16 ns, the trigger manager +1.29 ns, the ToT histogram +1.71 ns and the registers +1.29 ns. Before sizing, with the reset cut, the EoC buffer shows +0.134 ns, the event builder +0.751 ns, and the other 17 units +0.57 to +5.81 ns | at least 0 | `make unit-timing` |
 | Connections through logic on both sides of a unit boundary | 67, each within 11.5 ns of driver plus receiver budget, or 11.0 ns through an OR in `sby_top` (the histogram's fork of the builder's handshake and the aggregation inputs' FIFO heads, pops and count strobes among them). The check counts each bus once at its ordering fields' budget, so the EoC view's payload pair (7.5 and 4.0 ns) is summed in the SDC alone | all | `make unit-timing` |
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 154 connections, 150 at 0.3 ns hold and 0.2 ns minimum, the EoC view's ordering fields, valids and empty flag at 0.9 and 0.8 ns and the builder's pop at 0.7 and 0.6 ns, all hold. The view's payload pair (1.2 and 1.1 ns) is set by bit in the SDC and not seen by the check, which reads each bus once | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` (with the upsets of the timestamp counter and table) pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
-| Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 7.15 mW at 1e-6 and 1 MHz triggers (6.18 sequential, 0.52 combinational, 0.45 clock, 0.01 SRAM), 50.6 mW at 1e-3 (38.5, 8.87, 2.85, 0.40), 100 % of 1,034,990 cell pins annotated from the VCD | reported | `make power` |
+| Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 7.33 mW at 1e-6 and 1 MHz triggers (6.33 sequential, 0.53 combinational, 0.46 clock, 0.01 SRAM), 50.6 mW at 1e-3 (38.6, 8.76, 2.86, 0.40), 100 % of 1,102,402 cell pins annotated from the VCD | reported | `make power` |
 | Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the event builder misses slow setup by 0.072 ns (view ITAGL to its beat register) and the EoC buffer by 0.061 ns on its pop input and 0.276 ns of fast hold on its view; the aggregation input, lane distributor, registers, power controller and status capture pass on the current RTL, and every other unit keeps its passing row (tables below, known issues) | every unit passes | `make pnr` |
 
-The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `395584e`, whose `rtl/` tree is that of `9f913ca` and of every later commit. `make netlist-sim` and `make power` were not run to the end on this netlist, so their rows give the earlier one.
+The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `763909f`, whose `rtl/` tree differs from the current one only in comments, and `make netlist-sim` and `make power` ran on its netlist.
 
 | unit | instances | cells | share | flops | standard-cell area um^2 |
 |---|---|---|---|---|---|
-| EoC buffer (without its SRAM) | 8 | 109,628 | 36.5 % | 16,472 | 1,862,291 |
-| stream assembler | 1 | 45,701 | 15.2 % | 2,540 | 579,198 |
-| trigger manager (with the timestamp table) | 1 | 35,298 | 11.7 % | 4,667 | 642,195 |
-| event builder | 1 | 24,920 | 8.3 % | 1,676 | 304,928 |
-| column sequencer | 8 | 20,690 | 6.9 % | 1,712 | 300,357 |
-| skid buffer | 4 | 10,391 | 3.5 % | 2,570 | 208,442 |
-| ToT histogram (without its SRAM) | 1 | 10,052 | 3.3 % | 1,231 | 159,691 |
-| aggregation input | 3 | 8,038 | 2.7 % | 1,806 | 161,850 |
-| lane framer (with its pattern generator) | 4 | 7,897 | 2.6 % | 812 | 116,596 |
-| self-trigger unit | 1 | 6,791 | 2.3 % | 1,099 | 114,873 |
-| registers | 1 | 6,166 | 2.1 % | 742 | 93,383 |
-| ToT packer | 1 | 6,030 | 2.0 % | 614 | 89,056 |
-| hit-map encoder | 1 | 5,320 | 1.8 % | 658 | 84,080 |
-| lane distributor | 1 | 1,959 | 0.7 % | 241 | 30,180 |
+| EoC buffer (without its SRAM) | 8 | 121,170 | 39.0 % | 16,472 | 1,845,941 |
+| stream assembler | 1 | 45,701 | 14.7 % | 2,540 | 579,198 |
+| trigger manager (with the timestamp table) | 1 | 35,336 | 11.4 % | 4,667 | 642,101 |
+| event builder | 1 | 24,683 | 7.9 % | 1,676 | 304,688 |
+| column sequencer | 8 | 20,701 | 6.7 % | 1,720 | 297,607 |
+| skid buffer | 4 | 10,391 | 3.3 % | 2,570 | 208,442 |
+| ToT histogram (without its SRAM) | 1 | 9,428 | 3.0 % | 1,231 | 153,536 |
+| aggregation input | 3 | 8,038 | 2.6 % | 1,806 | 161,850 |
+| lane framer (with its pattern generator) | 4 | 7,897 | 2.5 % | 812 | 116,596 |
+| self-trigger unit | 1 | 6,791 | 2.2 % | 1,099 | 114,873 |
+| registers | 1 | 6,166 | 2.0 % | 742 | 93,383 |
+| ToT packer | 1 | 5,896 | 1.9 % | 614 | 88,547 |
+| hit-map encoder | 1 | 5,320 | 1.7 % | 658 | 84,080 |
+| lane distributor | 1 | 1,959 | 0.6 % | 241 | 30,180 |
 | block splitter | 1 | 535 | 0.2 % | 73 | 8,347 |
 | timestamp counter | 1 | 501 | 0.2 % | 48 | 6,831 |
 | status capture | 1 | 214 | 0.1 % | 87 | 5,583 |
 | command decoder | 1 | 203 | 0.1 % | 37 | 3,638 |
 | power controller | 1 | 111 | 0.0 % | 0 | 1,765 |
+| glue logic in `sby_top` | 1 | 12 | 0.0 % | 0 | 112 |
 
 The EoC buffers now hold most of the cells. Each keeps the 12 entries that
 the builder reads in a ring with four 12:1 view muxes, where the builder
