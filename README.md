@@ -458,16 +458,21 @@ or a weakness found, with its reason. No test is in
   view keeps room for the clock latency of the buffer's layout (0.75 to
   0.91 ns at the slow corner in its last run), its output wire and hold
   delay, and its last run keeps +0.33 ns on the view's outputs. `make
-  unit-timing`, which has no clock latency, shows +0.374 ns on the pop
-  input (to the ring) after sizing, and +2.13 ns on the view.
+  unit-timing`, which has no clock latency, shows +0.061 ns on the pop
+  input (to the ring's view flops) after sizing. ABC maps the empty flag
+  that leaves out the open row onto a deeper pop path, which took 0.31 ns
+  of the +0.374 ns it showed before, although the buffer has 942 fewer
+  cells before sizing.
 - The SDC picks the payload bits of the EoC view (`o_ent`, `i_ent`) by their
   offsets in the 100-bit `sby_entry_t`. A change of that struct's field
   order must be carried into the SDC by hand, and no check ties the two.
 - Whole-block timing is before placement, with zero wire length and an
   ideal clock (no clock tree, no gating-cell delay), so placement will use
-  part of the +3.83 ns. The figure `make synth` prints before buffering is
+  part of the +3.875 ns. The figure `make synth` prints before buffering is
   not a timing result. The cell count depends on how ABC is split (535,256
-  cells flat for an earlier RTL, 290,797 one unit at a time now).
+  cells flat for an earlier RTL, 311,053 one unit at a time now). Between
+  two runs of `make synth` the units whose RTL had not changed moved by up
+  to 624 cells (the ToT histogram), so a cell count holds for its own run.
 - Unit timing is before placement, without wire load or clock latency. It
   times the reset input only after sizing, when the reset is buffered. In
   layout a unit's own clock latency counts against its outputs.
