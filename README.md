@@ -425,9 +425,6 @@ or a weakness found, with its reason. No test is in
   entries it took), not another budget move. The trigger manager's pointer
   budgets were not given back room, because its layout could not run beside
   these two.
-- `make netlist-sim` and `make power` were not run to the end on the
-  current netlist, so their figures in the table above are those of the
-  netlist before the aggregation input.
 - The trigger manager's layout passes with +0.106 ns only after two budget
   moves toward it. Its table with the timestamps gives a 1,530 um core and
   about 1.05 ns of clock latency at the slow corner, which counts against
