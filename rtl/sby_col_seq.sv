@@ -536,8 +536,9 @@ module sby_col_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_clk_req |-> (seg_nxt == seg_r) && (trig_ptr_nxt == trig_ptr_r) &&
         (probe_ptr_nxt == probe_ptr_r) && (lap_closed_nxt == lap_closed_r) &&
-        (read_open_nxt == read_open_r) && (read_col_nxt == read_col_r) && (read_seen_nxt == read_seen_r) &&
-        (read_qrow_nxt == read_qrow_r) && (read_timer_nxt == read_timer_r) &&
+        (read_open_nxt == read_open_r) && (read_col_nxt == read_col_r) &&
+        (read_seen_nxt == read_seen_r) && (read_qrow_nxt == read_qrow_r) &&
+        (read_timer_nxt == read_timer_r) &&
         (wr_valid_nxt == wr_valid_r) && (wr_nxt == wr_r) && (timeouts_nxt == timeouts_r) &&
         (errors_nxt == errors_r))
   else $error("group %0d: state changes with the clock request low", GROUP);

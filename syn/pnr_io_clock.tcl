@@ -1,11 +1,11 @@
 # Clock port on the edge nearest the flops
 
-# CTS places the register tree's root near the middle of the flops. With the
-# clock port far from it, the global route's estimate of the root wire was
-# about 0.2 ns slower at the fast corner than the extracted wire, so the hold
-# repair padded the inputs against a latency the layout did not have and left
-# outputs with a minimum delay short of their hold. The port goes on the edge
-# nearest the flops' centroid after the first global placement.
+# CTS places the register tree's root near the middle of the flops. The
+# global route's estimate of a long root wire from a far clock port is about
+# 0.2 ns slower at the fast corner than the extracted wire, and the hold
+# repair before detailed routing pads the inputs against that latency. The
+# port therefore goes on the edge nearest the flops' centroid after the first
+# global placement.
 set block [ord::get_db_block]
 set sum_x 0.0
 set sum_y 0.0
