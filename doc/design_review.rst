@@ -222,8 +222,9 @@ under ``dv/unit``). A formal task is named by its directory under
        path from +0.03 to +0.25 ns before placement. If the builder's layout
        still misses here, the EoC buffer can keep per-slot head flags again.
      - ``make unit-timing`` (the path from ``i_ent`` to ``o_pop`` met after
-       sizing) and the builder's layout at two groups in ``make pnr``
-       (+0.58 ns on that path with extracted parasitics at the slow corner)
+       sizing) and the builder's layout with its eight column groups in
+       ``make pnr`` (+0.057 ns on that path, the layout's worst setup slack,
+       with extracted parasitics at the slow corner)
    * - 19
      - The EoC buffer's unit testbench expected the group to hold 390
        regions (rows and the six-entry prefetch), because the builder's
