@@ -146,27 +146,27 @@ testbenches.
 | Payload utilization, four lanes, 1e-3, one cluster size at a time, binary tree | 89.2 % (size 1, phi) and 90.1 % (size 1, eta); along eta 94.0 to 96.8 % for sizes 2 to 10; along phi 98.3 to 98.4 % (sizes 2 to 10) | reported | `make test` (`top_utilization_single_sizes`) |
 | Column readout pace, 1e-3 random clusters, 8 windows of 32 triggers every 3 cycles | 13.40 cycles per event and group, against 15.29 for 3 + regions + columns with hits; no event more than 1 cycle over its own figure | each event within its figure + 2 cycles | `make test` (`top_readout_pace`) |
 | Encoder rate, four lanes, binary tree, ToT off, clusters of 2 to 10, builder backlog waiting | 2.96 regions per cycle along eta, 2.73 along phi (the output held the encoder in 31 % of the phi window) | at least 2.0 | `make test` (`top_encoder_rate`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE clear | 3.52 % of 40,676 flops (the 171 flops on the free-running clock, the status capture and the timestamp counter among them, count in every cycle; the builder's branch now wakes for one cycle at each allocation to load the select's pointer register) | at most 15 % | `make test` (`top_power_low_occ`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes, histogram ENABLE clear | 3.52 % of 40,676 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE set | 3.56 % of 40,676 flops | reported | `make test` (`top_hist_power_enabled`) |
-| Clock-enabled flops, self-triggered mode, 1e-6, a self-trigger every 77.7 cycles | 7.08 % of 40,676 flops | reported | `make test` (`top_st_power_low_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE clear | 3.52 % of 40,684 flops (the 171 flops on the free-running clock, the status capture and the timestamp counter among them, count in every cycle; the builder's branch now wakes for one cycle at each allocation to load the select's pointer register) | at most 15 % | `make test` (`top_power_low_occ`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, four lanes, histogram ENABLE clear | 3.52 % of 40,684 flops | at most 15 % | `make test` (`top_power_low_occ_four_lanes`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, histogram ENABLE set | 3.56 % of 40,684 flops | reported | `make test` (`top_hist_power_enabled`) |
+| Clock-enabled flops, self-triggered mode, 1e-6, a self-trigger every 77.7 cycles | 7.08 % of 40,684 flops | reported | `make test` (`top_st_power_low_occ`) |
 | Self-triggered mode, one pulse on an idle chip, `SELF_TRIG_DELAY` 171 | strobe exactly 171 cycles after each pulse, first block taken 198 to 204 cycles after the pulse (27 to 33 after the strobe) | strobe at the pulse plus the delay | `make test` (`top_st_single_pulse`) |
 | Longest pulse-to-lane time of a self-triggered event | 2,761 cycles (`top_st_cmd_refused`), 2,722 with random clusters at one lane | within 32,768 cycles | `make test` (every `top_st_` test prints its own) |
 | Three neighbors at full rate on four lanes, our chip at 1e-3 with triggers at saturation | no cut and no block dropped: 3,712, 5,832 and 8,632 neighbor blocks forwarded, 512 neighbor events and our 100 events (15,064 hits) reproduced, 1,101 of our triggers refused and counted in `TRIG_REFUSED`; one of our blocks after at most three neighbor blocks while ours waited | no cut, every chip's hits reproduced | `make test` (`top_agg_full_rate_1e3`) |
 | Two full-rate neighbors on one lane | 34 and 44 streams cut, `AGG_DROPPED` 429 and 430 as the C model counts them, every block of our streams dealt after exactly three neighbor blocks, a read answered 15 cycles after its command and the `LANES` write taken; on four lanes no drop | as specified | `make test` (`top_agg_share_one_lane`) |
 | Neighbor block from input port to lane on an idle chip | 3 cycles on every input, one and four lanes, read-back and data blocks, at each serializer phase | 3 cycles, as the specification states | `make test` (`top_agg_latency_idle`) |
-| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, aggregation | 3.403 % of 40,676 without neighbor traffic, 3.390 % with busy neighbor ports and every enable clear (the six branches off throughout), 4.213 % with three inputs enabled and neighbors at 1e-6 (same window and stimulus for the three) | not above the figure without neighbors when every enable is clear | `make test` (`top_agg_power`) |
+| Clock-enabled flops, 1e-6, 1 MHz triggers, one lane, aggregation | 3.404 % of 40,684 without neighbor traffic, 3.391 % with busy neighbor ports and every enable clear (the six branches off throughout), 4.214 % with three inputs enabled and neighbors at 1e-6 (same window and stimulus for the three) | not above the figure without neighbors when every enable is clear | `make test` (`top_agg_power`) |
 | Payload utilization, four lanes, histogram ENABLE set | 98.3 % plain and 97.8 % binary tree at 1e-3 random clusters with the window at region 0; 64.2 % with the calibration workload (256 regions of the window in every event), where the histogram's one region every two cycles holds the readout to 0.500 regions of the window per cycle | reported | `make test` (`top_hist_utilization_enabled`) |
 | ToT histogram, regions per cycle into a full window | 0.496 (seed 1, 170 regions in 343 cycles, every gap between counts 2 cycles) | one region every two cycles | `make test` (`unit_tot_hist`) |
 | ToT histogram against the C model, all 4,096 counters, `HIST_REGIONS` and `SATURATED` | no mismatch in the 28 `top_hist_` tests of seed 1 and the lane change of seed 3 (random clusters with the window at 0, in the middle and at 8960, calibration at one and four lanes, ToT off, hit limit, saturation, window edges, read-back drops, clears, resets, link test and lane change in a scan, and a `HIST_REGIONS` write, an `ENABLE` fall, a `HIST_FIRST` write and a `CLEAR` swept cycle by cycle over the counting of 13 regions); about 320,000 checks per seed of the unit test | no mismatch | `make test` (`top_hist_*`, `unit_tot_hist`) |
 | `HIST_DATA` read back-to-back (one every 3 cycles), one lane | 1,020 of 4,096 reads dropped and counted in `READBACK_DROPPED`, every block filed by its row and bin, the missing counters read again; 2,843 of 4,096 dropped behind a data backlog | every counter read, none misfiled | `make test` (`top_hist_read_back_to_back`, `top_hist_read_backlog`) |
 | Registers' clock request | leaves flops: every term of `o_clk_req` is a flop in the registers or in the unit that drives it. With the self-triggered mode's terms the OR tree is six gates deep, so the request has 6.0 ns (5.0 ns missed by 0.086 ns in layout from `i_status_any`); `sby_regs` +1.134 ns after sizing on `i_addr` to `o_hist_rd` | from flops | `make unit-timing`, `make pnr` |
-| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 29.8 % of 40,676 flops | none | `make test` (`top_power_high_occ`) |
+| Clock-enabled flops, 1e-3, 1 MHz triggers, four lanes | 29.8 % of 40,684 flops | none | `make test` (`top_power_high_occ`) |
 | Link test start and stop on an idle chip, one and four lanes, each test lane of four setups | test-start block presented in S + 2 on every test lane; marker in T + 2 on a lane without a pattern, and in the cycle after the pattern block presented in T + 1 is taken on a test lane (T + 2 to T + 5); the distributor's clock off before the write | S + 2 and T + 1, as the specification states | `make test` (`top_link_start_stop_idle`) |
 | Link pattern blocks checked block by block against the model, codes 1 to 7 on one, two and four lanes with serializer stalls | 2,119, 4,302 and 8,749 blocks, at least 301 per code and lane, no mismatch | no mismatch | `make test` (`top_link_patterns_one_lane`, `_two_lanes`, `_four_lanes`) |
 | Injected bit errors counted against the model | 3 and 2 flips on two lanes, two writes on a held lane merged into one, none outside a test; 7, 6, 6 and 7 flips on four lanes with held serializers | as the model predicts | `make test` (`top_link_inject`, `top_link_inject_held`) |
 | Empty-event latency after a stop while a test lane outside the format is held for 3,431 cycles | 27 cycles | at most 64 | `make test` (`top_link_outside_format`) |
-| Clock-enabled flops during a four-lane PRBS31 test, 1e-6, 1 MHz triggers | 41.6 % of 40,676 flops (81 triggers accepted, 251 refused, because nothing leaves during a test and the stages behind the stopped deal hold data) | none | `make test` (`top_link_power_prbs31`) |
+| Clock-enabled flops during a four-lane PRBS31 test, 1e-6, 1 MHz triggers | 41.6 % of 40,684 flops (81 triggers accepted, 251 refused, because nothing leaves during a test and the stages behind the stopped deal hold data) | none | `make test` (`top_link_power_prbs31`) |
 | Hits reproduced by the C decoder in the fixed-seed regression | 58,881 | tens of thousands | `make test` (`top_regression`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-5 to 1e-2 | tree smaller at all 16 points | tree never larger | `make test` (`top_tree_vs_plain`) |
 | Binary-tree against plain event size, cluster size 2 to 10, 1e-6 | tree smaller at all 4 points (40 events with hits per point) | tree never larger | `make test` (`top_tree_vs_plain_low_occ`) |
@@ -177,11 +177,11 @@ testbenches.
 | Event builder, regions per cycle, mixed segments, views refilled at once | 3.94 over seeds 1 to 3 (2.95 to 3.08 when each group refills two entries per cycle, as the EoC buffer does, since the select sees each allocation a cycle later) | well above 2.3 | `make test` (`unit_event_builder`) |
 | EoC buffer, rows read per cycle with the builder always popping | 1.0 | 1.0 | `make test` (`unit_eoc_buffer`) |
 | EoC buffer, drains of 120, 255 and 380 regions from a full store at four pops per cycle | one cycle with an empty view per drain, 0.92 to 0.97 rows read per cycle | at most one empty cycle | `make test` (`unit_eoc_buffer`) |
-| Line and branch coverage of the RTL (Verilator's points) | 99.8 % (474 of 475 lines, 533 of 534 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default and one branch of the builder's order checker are not hit) | 90 % | `make coverage` |
-| Test plan cover points | 493 of 493 hit, none excluded | all hit or listed | `make coverage` |
-| Planted faults | 57 of 61 killed, 3 proved equivalent and 1 waived, none survived (28 rows of the first draw, 10 over the link test lines, 10 over the histogram, the registers' new lines, the status capture and the top's fork, 12 over the self-triggered mode and 1 over the select's per-start slot decode). M25 left the table when the select line it planted was replaced. M06 is proved equivalent by Yosys `equiv_induct`, M31 and M54 by eqy, and M53 is waived | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
-| Formal checks | 42 of 42 tasks pass (13 unbounded proofs, 14 bounded at depth 4 to 40, 15 covers), the self-trigger unit's three tasks and the timestamp counter's two among them | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 20.0 minutes on the 8 cores with no other heavy job (lint 9 s, elab 5 s, test 753 s, mutants 269 s, formal 144 s, coverage 18 s), 295 passed, 0 failed. Not timed on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| Line and branch coverage of the RTL (Verilator's points) | 99.7 % (514 of 516 lines, 617 of 618 branches, simulation-only assertion sections of the EoC buffer and SRAM wrapper excluded; the pattern generator's unreachable default, one branch of the builder's order checker and the registers' branch for a write to an aggregation counter are not hit) | 90 % | `make coverage` |
+| Test plan cover points | 516 of 516 hit, none excluded | all hit or listed | `make coverage` |
+| Planted faults | 69 of 73 killed, 3 proved equivalent and 1 waived, none survived (28 rows of the first draw, 10 over the link test lines, 10 over the histogram, the registers' new lines, the status capture and the top's fork, 12 over the self-triggered mode, 1 over the select's per-start slot decode and 14 over the aggregation input, less M34 and M35, whose lines are gone). M25 left the table when the select line it planted was replaced. M06 is proved equivalent by Yosys `equiv_induct`, M31 and M54 by eqy, and M53 is waived | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
+| Formal checks | 44 of 44 tasks pass (14 unbounded proofs, 14 bounded at depth 4 to 40, 16 covers), the self-trigger unit's three tasks, the timestamp counter's two and the aggregation input's two among them | all pass | `make formal` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 22.8 minutes on the 8 cores beside a layout on three threads (lint 7 s, elab 5 s, test 941 s, mutants 260 s, formal 137 s, coverage 18 s), 358 passed, 0 failed. Not timed on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 311,053 cells, 37,093 flops, 7.26 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 145,853 cells (24,683 and 121,170). The EoC buffers' standard-cell area fell from 1,862,291 to 1,845,941 um^2 with the empty flag that leaves out the open row, while their cell count rose by 11,542 | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (31,303 buffers), before placement | +3.875 ns (column status ITAGL to abort), no failing endpoint, reset +5.266 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
@@ -191,7 +191,7 @@ testbenches.
 | Minimum delays on connections between units, driver hold against receiver input minimum plus 0.1 ns skew | 154 connections, 150 at 0.3 ns hold and 0.2 ns minimum, the EoC view's ordering fields, valids and empty flag at 0.9 and 0.8 ns and the builder's pop at 0.7 and 0.6 ns, all hold. The view's payload pair (1.2 and 1.1 ns) is set by bit in the SDC and not seen by the check, which reads each bus once | all | `make unit-timing` |
 | Netlist from X in Icarus, control outputs known after reset; top tests on the netlist | every control output known in the 64 cycles after 8 reset cycles, no lane data bit unknown; `empty_event`, `boundary_63` and `upsets` (with the upsets of the timestamp counter and table) pass on the netlist (seed 1) | all known, one test passes | `make netlist-sim` |
 | Power, typical corner, before placement, 4,000-cycle window, histogram ENABLE clear | 7.33 mW at 1e-6 and 1 MHz triggers (6.33 sequential, 0.53 combinational, 0.46 clock, 0.01 SRAM), 50.6 mW at 1e-3 (38.6, 8.76, 2.86, 0.40), 100 % of 1,102,402 cell pins annotated from the VCD | reported | `make power` |
-| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the event builder misses slow setup by 0.072 ns (view ITAGL to its beat register) and the EoC buffer by 0.061 ns on its pop input and 0.276 ns of fast hold on its view; the aggregation input, lane distributor, registers, power controller and status capture pass on the current RTL, and every other unit keeps its passing row (tables below, known issues) | every unit passes | `make pnr` |
+| Layout, unit by unit, 12.5 ns, slow and fast corners, unit budgets and minimum delays of `syn/constraint.sdc` | not passed: the EoC buffer misses fast hold by 0.292 ns on its view outputs, with setup met; the event builder (eight column groups) and the column sequencer pass on the current RTL, and every other unit keeps its passing row (tables below, known issues) | every unit passes | `make pnr` |
 
 The cells per unit of the last `make synth` (typical-library areas) are below. It ran on `763909f`, whose `rtl/` tree differs from the current one only in comments, and `make netlist-sim` and `make power` ran on its netlist.
 
@@ -300,6 +300,21 @@ files the aggregation input did not change, and of `9f913ca` for the rest):
 | power controller (35 branches) | 238 | 130 | +0.235 | +0.371 | +0.693 | +0.260 | 1 min | 9f913ca | 182c4b2c | 0.2 | pass |
 | status capture | 592 | 130 | +3.140 | +0.315 | +3.968 | +0.071 | 4 min | 9f913ca | 182c4b2c | 0.1 | pass |
 
+The layouts of the current RTL (the EoC buffer's empty flag without the open
+row and its chip select blocked in reset, the column sequencer's closed-lap
+flop), against the current SDC `182c4b2c`. The EoC buffer's and the event
+builder's clock port is placed on the edge nearest their flops
+(`syn/pnr_io_clock.tcl`). The `rtl/` tree of `84b0f6a` differs from that of
+`6ed736c` and `04e751e` only in comments:
+
+| unit | cells | core side um | setup slow | hold slow | setup fast | hold fast | run time | RTL | SDC | hold margin | verdict |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| column sequencer (closed-lap flop) | 3,744 | 340 | +2.668 | +0.372 | +4.765 | +0.157 | 35 min | 04e751e | 182c4b2c | 0.2 | pass |
+| EoC buffer, three SRAM macros | 20,963 | 1,320 | +0.427 | +0.128 | +1.530 | -0.292 | 32 min | 84b0f6a | 182c4b2c | 0.2, SRAM pins 0.45 | FAIL, fast hold of the view outputs, 0.90 ns required and 0.61 ns reached on `o_ent[95]` with no delay cell on it (known issues). The first layout of this RTL, with the clock port at a corner (20,378 cells, 47 min), missed by 0.068 ns of slow setup (`i_pop` behind a 0.59 ns hold delay cell) and 0.291 ns of fast hold |
+| event builder, eight column groups | 30,902 | 1,790 | +0.057 | +0.466 | +1.457 | +0.189 | 2 h 04 | 84b0f6a | 182c4b2c | 0.2 | pass, worst path from the view (`i_ent`) to `o_pop`. Its RTL has not changed since `bd61a2d`, whose layout with the clock port at a corner missed by 0.072 ns; its global route showed -0.21 ns against -0.05 ns with the port placed |
+
+The global routes were read before detailed routing and had no overflow (EoC buffer 10.1 %, event builder 12.9 % of the routing resources). The EoC buffer's outputs that must hold 0.9 ns or more after its clock port are repaired before detailed routing, on global-route parasitics that put its ring flops' clock at 0.69 ns at the fast corner, where the extracted wires give 0.40 ns.
+
 The builder's global route used 12.8 % and the EoC buffer's 10.9 % of the
 routing resources, with no overflow. In the EoC buffer's layout the global
 router's antenna repair ran without GRT-0183 and left no violation, but the
@@ -380,28 +395,28 @@ distributor property to its twin.
 
 ## Release 1.0
 
-Release 1.0 is not declared, because the event builder and the EoC buffer
-still miss their layouts on the current plan (known issues). Since the last
-candidate the select registers the allocation pointer (`bd61a2d`), and the
-SDC gives the EoC view, its payload and the builder's pop new minimum-delay
-pairs and budgets, so that no hold delay lands on the select's paths. The
-EoC buffer repairs its antennas in global routing with the flow's repairs
-after them (`syn/pnr_grt_hold.tcl`). These were run on the current RTL
-(`rtl/` of `9f913ca`, the select's change and the aggregation input):
+Release 1.0 is not declared, because the EoC buffer still misses its
+layout (known issues). The current RTL changes the EoC buffer's empty flag
+and chip select and the column sequencer's rule for late answers and beats.
+Both units and the eight-group event builder were laid out again against
+the current SDC `182c4b2c`, the EoC buffer and the builder with their clock
+port on the edge nearest their flops (`syn/pnr_io_clock.tcl`). These were
+run on the current RTL:
 
 | check | result |
 |---|---|
 | `make unit-timing` | 19 of 19 units met, 67 connections through logic and 154 minimum-delay pairs ok |
-| `make synth` | 300,457 cells, 27 macros, +3.89 ns before placement |
-| the select's proofs (`dv/formal/event_builder`, five tasks) | pass |
-| `make netlist-sim`, `make power` | not run to the end in this change (the netlist build had not finished), so the figures above them are those of the earlier netlist |
-| `make pnr` | the aggregation input, lane distributor, registers, power controller and status capture pass; the event builder misses by 0.072 ns and the EoC buffer by 0.061 ns of setup and 0.276 ns of fast hold; every other unit keeps its passing row, since its RTL and budgets have not changed |
+| `make synth` | 311,053 cells, 27 macros, +3.875 ns before placement |
+| `make netlist-sim` | control outputs known after reset, `empty_event`, `boundary_63` and `upsets` pass on the netlist |
+| `make power` | 7.33 mW at 1e-6, 50.6 mW at 1e-3 |
+| `make formal` | 44 of 44 tasks pass, the EoC buffer's and the select's with the empty flag that leaves out the open row |
+| `make pnr` | the event builder and the column sequencer pass; the EoC buffer misses fast hold by 0.292 ns; every other unit keeps its passing row, since its RTL and budgets have not changed |
 
 Against "all features, no known data corruption or hang": every feature of
 the first release, the link test patterns, the ToT histogram, the
 self-triggered mode and the aggregation input are built and tested at the
-top, and no known issue below is a data corruption or a hang. The layout
-misses are the items that stand against the release.
+top, and no known issue below is a data corruption or a hang. The EoC
+buffer's layout miss is the item that stands against the release.
 
 ## Known issues
 
@@ -409,22 +424,21 @@ Each line is a missed target, a check not yet run, a feature not yet built
 or a weakness found, with its reason. No test is in
 `dv/tests/known_failures.txt`.
 
-- Layout. `make pnr` does not pass, so release 1.0 is not declared. On the
-  plan of a registered allocation pointer and minimum-delay pairs that keep
-  hold delay off the select, both units are past two layouts:
-  - The event builder misses slow setup by 0.072 ns from a view ITAGL to
-    the select's beat register (SDC `88d475a7`), with no hold delay cell on
-    the path. Its first layout on the plan missed by 0.257 ns.
-  - The EoC buffer misses slow setup by 0.061 ns from `i_pop` to the ring's
-    view flops and fast hold by 0.276 ns on the view's 0.9 ns hold of an
-    ITAGL bit (SDC `182c4b2c`). Its first layout missed by 0.077 ns and by
-    0.200 ns of payload hold. The view's hold and the pop's setup pull on
-    the same flops, so no minimum-delay pair keeps both.
-  The next step is the registered boundary between the builder and the EoC
-  buffer (`o_pop` from a flop, applied a cycle later, the select skipping the
-  entries it took), not another budget move. The trigger manager's pointer
-  budgets were not given back room, because its layout could not run beside
-  these two.
+- Layout. `make pnr` does not pass, so release 1.0 is not declared. The
+  EoC buffer misses fast hold by 0.292 ns on its view outputs (SDC
+  `182c4b2c`), which must hold 0.9 ns (1.2 ns for the payload bits) after
+  its clock port, with setup met at +0.427 ns. Its hold repair runs before
+  detailed routing, on global-route parasitics that put the ring flops'
+  clock 0.29 ns later at the fast corner than the extracted wires do, so
+  those outputs get no delay cell. The first layout of the current RTL also
+  missed slow setup by 0.068 ns on `i_pop` behind a hold delay cell, which
+  the clock port on the edge nearest the flops removed. Delay cells placed
+  after detailed routing on extracted parasitics were tried outside the
+  flow: the router's second pass could not read back some of its own
+  pin-access shapes (DRT-1010), and with those nets cleared it started with
+  over 200,000 violations, so no such step is in the flow. A hold repair on
+  extracted parasitics, or a registered boundary between the builder and
+  the EoC buffer, is the next step.
 - The trigger manager's layout passes with +0.106 ns only after two budget
   moves toward it. Its table with the timestamps gives a 1,530 um core and
   about 1.05 ns of clock latency at the slow corner, which counts against
@@ -432,12 +446,25 @@ or a weakness found, with its reason. No test is in
   3.9 ns and the pointers 2.8 ns. A denser core or a registered read would
   give it room. Neither was tried.
 - The event builder's path from the EoC view to the pop (`i_ent_valid` and
-  `i_ent` to `o_pop`) has 6.0 ns, since the EoC buffer's view leaves flops.
-  In `make unit-timing` it shows +0.658 ns on the ABC netlist and +1.215 ns
-  after buffering (+1.12 and +1.26 ns on the release candidate). The
-  per-start slot decode lowered the ABC figure, since the late start
-  choice now drives 384 more gates, and the repair buffers it. Its layout
-  keeps +0.15 ns on the loop.
+  `i_ent` to `o_pop`) is its critical loop. In `make unit-timing` it shows
+  +0.751 ns on the ABC netlist and +0.980 ns after buffering, and its
+  eight-group layout keeps +0.057 ns on it, the layout's worst setup slack.
+- `make synth` puts the event builder and the eight EoC buffers at 145,853
+  cells, above the 140,000 of their target, although the EoC buffers'
+  standard-cell area fell by 16,350 um^2. Each buffer has 1,443 more cells
+  than in the run before the empty flag left out the open row, while its
+  netlist in `make unit-timing` has 942 fewer, so the rise comes from the
+  mapping of the whole-block run.
+- `top_reset_short_gate_off` catches a chip select that fires at a reset
+  edge only with one-cycle resets, and not with every one of them, since
+  it depends on the serializer's phase. Each run has 20 of them. Seeds 1
+  and 2 failed on the RTL with that fault, and another seed may pass on
+  it. `top_watermark_high_random` seed 1 passed on the RTL with the hang
+  at a watermark of 384 and above, and seeds 2 and 3 failed on it.
+- The C model does not predict `COL_ERRORS`. The tests of wrong and late
+  ITAGLs (`top_col_*_after_*`, `top_col_beats_across_reset`) count the
+  beats they send at the ports and take the expected counts from the
+  specification's rules.
 - The scoreboard's check that a refusal comes only with 64 in flight counts
   an event as in flight until its stream's last block is decoded, which is
   later than its retirement at the builder. A design that refused at 60 to
