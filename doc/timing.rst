@@ -629,35 +629,30 @@ sizing the reset is buffered and timed like any other input.
      - limiting path after sizing
      - instances added
    * - ``sby_eoc_buffer``
-     - +0.274
-     - +0.161
-     - ``i_pop`` to the registered empty flag
-     - 2,791
+     - +0.061
+     - +0.134
+     - ``i_pop`` to a flop
+     - 2,781
    * - ``sby_lane_distributor``
-     - +0.507
-     - +1.186
+     - +0.521
+     - +1.375
      - ``i_rst_n`` to ``o_lane_pd``
-     - 174
+     - 212
    * - ``sby_power_ctrl``
      - +0.576
-     - +0.576
+     - +0.574
      - ``i_req`` to the enable of a clock gate
-     - 7
+     - 8
    * - ``sby_lane_framer``
      - +0.732
      - +0.565
      - ``i_valid`` to ``o_clk_req``
      - 231
    * - ``sby_event_builder``
-     - +1.215
-     - +0.658
-     - ``i_ent`` (an ITAGL bit) to ``o_pop``
-     - 2,096
-   * - ``sby_regs``
-     - +1.134
-     - +0.841
-     - ``i_addr`` to ``o_hist_rd``
-     - 232
+     - +0.980
+     - +0.751
+     - ``i_ent`` to ``o_pop``
+     - 2,027
    * - ``sby_timestamp``
      - +1.155
      - +1.081
@@ -668,41 +663,51 @@ sizing the reset is buffered and timed like any other input.
      - +1.161
      - ``i_ready`` to a flop
      - 1
+   * - ``sby_regs``
+     - +1.285
+     - +0.803
+     - ``i_addr`` to ``o_hist_rd``
+     - 343
    * - ``sby_trigger_mgr``
      - +1.287
      - +1.220
-     - flop to ``o_in_flight``
+     - a flop to ``o_in_flight``
      - 2,168
    * - ``sby_tot_packer``
      - +1.301
      - +1.277
      - ``i_ready`` to ``o_ready``
      - 513
+   * - ``sby_agg_input``
+     - +1.308
+     - +1.401
+     - a flop to ``o_data``
+     - 352
    * - ``sby_tot_hist``
      - +1.713
      - +1.713
-     - flop to ``o_ready``
+     - a flop to ``o_ready``
      - 741
    * - ``sby_cmd_decoder``
      - +2.057
      - +2.065
-     - flop to ``o_reg_addr``
+     - a flop to ``o_reg_addr``
      - 16
+   * - ``sby_col_seq``
+     - +3.099
+     - +2.879
+     - ``i_cfg_timeout`` to ``o_abort``
+     - 247
    * - ``sby_hitmap_encoder``
      - +3.291
      - +3.277
      - ``i_ready`` to ``o_ready``
      - 447
-   * - ``sby_col_seq``
-     - +3.430
-     - +3.067
-     - ``i_cfg_timeout`` to ``o_abort``
-     - 241
    * - ``sby_status_capture``
-     - +3.574
-     - +3.574
-     - ``i_hit_limit_trunc`` to the ``o_any`` flop
-     - 8
+     - +3.520
+     - +3.520
+     - ``i_hit_limit_trunc`` to a flop
+     - 9
    * - ``sby_stream_assembler``
      - +3.979
      - +3.283
@@ -711,7 +716,7 @@ sizing the reset is buffered and timed like any other input.
    * - ``sby_self_trigger``
      - +5.745
      - +5.808
-     - ``i_cfg`` (the delay) to the ring's word flops
+     - ``i_cfg`` to a flop
      - 808
    * - ``sby_block_splitter``
      - +5.819
@@ -719,14 +724,14 @@ sizing the reset is buffered and timed like any other input.
      - ``i_ready`` to ``o_ready``
      - 33
 
-All 18 units meet 12.5 ns after sizing, and every connection in the list
-above leaves the margin. The two sides of the view and pop loop
-were measured by ``./syn/unit_timing.sh sby_eoc_buffer sby_event_builder``,
-the script of ``make unit-timing`` run on those two units, on the registered
-view and the budgets of that run. The EoC buffer's pop input, then at 2.1 ns
-(2.2 ns now, `Connections through logic on both sides`_), keeps +0.274 ns
-after sizing, +0.161 ns before, on its path to the registered empty flag,
-whose ring term the pop picks after a compare of the ring's count and append.
+All 19 units meet 12.5 ns after sizing, and every connection in the list
+above leaves the margin. The EoC buffer's pop input (2.2 ns,
+`Connections through logic on both sides`_) keeps +0.061 ns after sizing,
++0.134 ns before, on its path to the ring's registered view flops. With the
+empty flag that leaves out the open row ABC maps the pop's selects deeper,
+although the buffer has fewer cells before sizing. The two sides of the
+view and pop loop were first measured by ``./syn/unit_timing.sh
+sby_eoc_buffer sby_event_builder`` on the registered view.
 The repair only buffers the pop's fanout to the selects of the head, count,
 view and empty flops, and resizes nothing. The registered view keeps +2.13 ns
 of its 2.4 ns (0.27 ns from the clock), and the payload fields +3.57 ns of
