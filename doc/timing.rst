@@ -877,7 +877,7 @@ Caveats
   unit-timing``, ``make synth`` and ``make pnr`` sign off against an ideal
   80 MHz clock without on-chip variation. Any jitter of the chip's clock
   source comes out of the units' setup slack, the least of which in a
-  passing layout of ``make pnr`` is the ToT histogram's +0.08 ns at the slow
+  passing layout of ``make pnr`` is the event builder's +0.057 ns at the slow
   corner.
 - The gated clocks leave the power controller as ``o_gclk``. They are clocks,
   not data, so the SDC cuts them from the output delay. The enables ``o_en``
