@@ -181,7 +181,7 @@ testbenches.
 | Test plan cover points | 516 of 516 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 69 of 73 killed, 3 proved equivalent and 1 waived, none survived (28 rows of the first draw, 10 over the link test lines, 10 over the histogram, the registers' new lines, the status capture and the top's fork, 12 over the self-triggered mode, 1 over the select's per-start slot decode and 14 over the aggregation input, less M34 and M35, whose lines are gone). M25 left the table when the select line it planted was replaced. M06 is proved equivalent by Yosys `equiv_induct`, M31 and M54 by eqy, and M53 is waived | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
 | Formal checks | 44 of 44 tasks pass (14 unbounded proofs, 14 bounded at depth 4 to 40, 16 covers), the self-trigger unit's three tasks, the timestamp counter's two and the aggregation input's two among them | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 44.0 and 43.3 minutes in two runs of the current tree on the 8 cores with no other heavy job (lint 15/13 s, elab 10/8 s, test 1,653/1,643 s, mutants 629/594 s, formal 298/307 s, coverage 32/31 s), 358 passed, 0 failed each time; a run of the same tests (the trees differ by one sentence of the timing notes) took 26.4 minutes in an earlier run (test 1,030 s, mutants 358 s, formal 157 s). Above the target (known issues). Not timed on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 44.0 and 43.3 minutes in two runs of the current tree on the 8 cores with no other heavy job (lint 15/13 s, elab 10/8 s, test 1,653/1,643 s, mutants 629/594 s, formal 298/307 s, coverage 32/31 s), 358 passed, 0 failed each time. Above the target (known issues). Not timed on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 311,053 cells, 37,093 flops, 7.26 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 145,853 cells (24,683 and 121,170). The EoC buffers' standard-cell area fell from 1,862,291 to 1,845,941 um^2 with the empty flag that leaves out the open row, while their cell count rose by 11,542 | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (31,303 buffers), before placement | +3.875 ns (column status ITAGL to abort), no failing endpoint, reset +5.266 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
