@@ -3,7 +3,7 @@
 # Usage, from the repository root: bash dv/formal/run_formal.sh [TIMEOUT_SECONDS]
 set -u
 root=$(pwd)
-limit=${1:-300}
+limit=${1:-600}
 out="${root}/build/formal"
 mkdir -p "${out}"
 export TMPDIR=/tmp

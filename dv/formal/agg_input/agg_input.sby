@@ -12,7 +12,9 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
+# One ORed output and a model reduced by signal correspondence, as for the
+# lane distributor, for about 130 s against 180 s.
+prove: abc orpos; scorr; dc2; pdr
 cover: smtbmc yices
 
 [script]

@@ -19,8 +19,11 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
-readback: abc pdr
+# The asserts are ORed into one output and the model is reduced by signal
+# correspondence before pdr, which takes the two proofs from about 130 s and
+# 250 s to 80 s each.
+prove: abc orpos; scorr; dc2; pdr
+readback: abc orpos; scorr; dc2; pdr
 track: smtbmc bitwuzla
 cover: smtbmc yices
 
