@@ -50,7 +50,7 @@ for sbyfile in "${files[@]}"; do
     cfg=$(cd "${dir}" && sby --dumpcfg "$(basename "${sbyfile}")" "${args[@]}" 2>/dev/null)
     mode=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o && $1=="mode"{print $2}' <<<"${cfg}")
     depth=$(awk '/^\[options\]/{o=1;next} /^\[/{o=0} o && $1=="depth"{print $2}' <<<"${cfg}")
-    engine=$(awk '/^\[engines\]/{o=1;next} /^\[/{o=0} o && NF{print; exit}' <<<"${cfg}")
+    engine=$(awk '/^\[engines\]/{o=1;next} /^\[/{o=0} o && NF && $1 !~ /^#/{print; exit}' <<<"${cfg}")
     depth=${depth:-20}
     case "${mode}:${engine}" in
       prove:abc*pdr*) kind="unbounded (pdr)" ;;
