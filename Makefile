@@ -6,12 +6,18 @@ BUILD := build
 RTL_F := rtl/sby_rtl.f
 SIM_F := rtl/sby_sim.f
 VERILATOR := verilator
-# Compiled at -O0: the builds dominate the run time, the runs are short.
+# Unit models and mutant copies are compiled at -O0, because their builds take
+# longer than their runs. The top-level models compile their per-cycle code at
+# -O1, which runs a top-level test about seven times as fast. Their slow-path
+# files (construction and initial settling) stay at -O0, because -O1 takes
+# minutes on the largest of them.
 SIM_JOBS ?= 0
 # Models built at once by make test
 BUILD_JOBS ?= 5
-SIM_FLAGS := --binary --assert --timing -j $(SIM_JOBS) -Wno-fatal --x-assign unique --x-initial unique \
-	-CFLAGS "-O0 -I$(CURDIR)/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+SIM_COMMON := --binary --assert --timing -j $(SIM_JOBS) -Wno-fatal --x-assign unique --x-initial unique \
+	-CFLAGS "-I$(CURDIR)/dv/model"
+SIM_FLAGS := $(SIM_COMMON) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+TOP_SIM_FLAGS := $(SIM_COMMON) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 UNITS := eoc_buffer event_builder hitmap_encoder stream_assembler tot_hist
 
 .PHONY: all lint elab test test-model builds cov-builds build-top build-cov-top test-list mutants formal synth netlist-sim power pnr flop-counts flop-check unit-timing coverage clean
@@ -84,7 +90,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_build,$(u))))
 build-top:
 	@mkdir -p $(BUILD)/top
 	@echo "building tb_top"
-	@$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/top -f $(SIM_F) -f dv/tb/sim.f --top-module tb_top \
+	@$(VERILATOR) $(TOP_SIM_FLAGS) -Mdir $(BUILD)/top -f $(SIM_F) -f dv/tb/sim.f --top-module tb_top \
 	  >$(BUILD)/top.build.log 2>&1 \
 	  || { echo "build of tb_top failed, see $(BUILD)/top.build.log"; tail -20 $(BUILD)/top.build.log; exit 1; }
 
@@ -92,7 +98,7 @@ build-cov-top:
 	@mkdir -p $(COV)/top
 	@rm -f $(COV)/top/Vtb_top
 	@echo "building tb_top for coverage"
-	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -Mdir $(COV)/top -f $(SIM_F) -f dv/tb/sim.f --top-module tb_top \
+	@$(VERILATOR) $(TOP_SIM_FLAGS) $(COV_FLAGS) -Mdir $(COV)/top -f $(SIM_F) -f dv/tb/sim.f --top-module tb_top \
 	  >$(COV)/top.build.log 2>&1 \
 	  || { echo "build of tb_top failed, see $(COV)/top.build.log"; tail -20 $(COV)/top.build.log; \
 	       touch $(COV)/top/Vtb_top.finished; exit 1; }
