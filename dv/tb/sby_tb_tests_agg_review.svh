@@ -1338,7 +1338,8 @@
     int dropped_mid[INPUTS];
     int dropped_end[INPUTS];
     int cuts_mid[INPUTS];
-    int unused;
+    int forwarded_unused;
+    int errors_unused;
     int id;
     int run = 0;
     int longest = 0;
@@ -1392,12 +1393,12 @@
     // Four lanes: once the streams cut before have ended, no more drops
     wait_cycles(1500);
     for (int n = 0; n < INPUTS; n++) begin
-      review_counters(n, unused, dropped_mid[n], unused);
+      review_counters(n, forwarded_unused, dropped_mid[n], errors_unused);
       cuts_mid[n] = sby_rx_num_cuts(n);
     end
     review_our_events(40, OUR_OCCUPANCY);
     wait_cycles(4000);
-    for (int n = 0; n < INPUTS; n++) review_counters(n, unused, dropped_end[n], unused);
+    for (int n = 0; n < INPUTS; n++) review_counters(n, forwarded_unused, dropped_end[n], errors_unused);
     agg_finish(1, 0);
 
     // Cuts on one lane, none on four
