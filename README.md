@@ -113,7 +113,7 @@ so that one failing stage does not stop the others, and ends with one line
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/sby_sim.f`), waivers in `rtl/sby_lint.vlt`, and slang on the top-level testbench |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (`syn/elab.ys`) |
-| `make test` | the C model self-test, the unit testbenches under `dv/unit` and the top-level tests of `dv/tests/top_tests.txt`, each run once on models built with line, branch and cover-point coverage. The tests of a model start as soon as it is built, the longest top-level tests first. Test tasks carry `/*verilator no_inline_task*/`, so the top-level testbench compiles as many files in parallel; tasks that force a signal, their callers and functions called from `always` blocks stay inlined |
+| `make test` | the C model self-test, the unit testbenches under `dv/unit` and the top-level tests of `dv/tests/top_tests.txt`, each run once on models built with line, branch and cover-point coverage. The top-level models compile their per-cycle code at -O1 and the unit models at -O0, because a top-level test runs about seven times as fast at -O1 and a unit test is shorter than its build. The tests of a model start as soon as it is built, the longest top-level tests first. Test tasks carry `/*verilator no_inline_task*/`, so the top-level testbench compiles as many files in parallel; tasks that force a signal, their callers and functions called from `always` blocks stay inlined |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy of the RTL, never to the product) against the tests named there; the rows of `dv/mutants/equivalent.txt` run their equivalence proofs instead, and the rows of `dv/mutants/waived.txt` are not run. It passes when every row is killed or proved equivalent, with at most two waived, each with a reason. `make mutants MUTANTS="M31 M54"` runs a subset, and the limit on waivers still holds over the whole table |
 | `make formal` | SymbiYosys checks under `dv/formal`, in parallel, each with its proof kind and depth |
 | `make coverage` | reads the runs of `make test`: line and branch coverage of the RTL and the cover points of `doc/test_plan.rst`; fails below 90 % or on an unhit point that `dv/coverage/exclusions.txt` does not list with its reason |
