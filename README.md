@@ -115,7 +115,7 @@ so that one failing stage does not stop the others, and ends with one line
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets (`syn/elab.ys`) |
 | `make test` | the C model self-test, the unit testbenches under `dv/unit` and the top-level tests of `dv/tests/top_tests.txt`, each run once on models built with line, branch and cover-point coverage. The top-level models compile their per-cycle code at -O1 and the unit models at -O0, because a top-level test runs about seven times as fast at -O1 and a unit test is shorter than its build. The tests of a model start as soon as it is built, the longest top-level tests first. Test tasks carry `/*verilator no_inline_task*/`, so the top-level testbench compiles as many files in parallel; tasks that force a signal, their callers and functions called from `always` blocks stay inlined |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy of the RTL, never to the product) against the tests named there; the rows of `dv/mutants/equivalent.txt` run their equivalence proofs instead, and the rows of `dv/mutants/waived.txt` are not run. It passes when every row is killed or proved equivalent, with at most two waived, each with a reason. `make mutants MUTANTS="M31 M54"` runs a subset, and the limit on waivers still holds over the whole table |
-| `make formal` | SymbiYosys checks under `dv/formal`, in parallel, each with its proof kind and depth |
+| `make formal` | SymbiYosys checks under `dv/formal`, in parallel, each with its proof kind and depth. A task still running after 600 s is stopped and fails |
 | `make coverage` | reads the runs of `make test`: line and branch coverage of the RTL and the cover points of `doc/test_plan.rst`; fails below 90 % or on an unhit point that `dv/coverage/exclusions.txt` does not list with its reason |
 | `make synth` | whole-block synthesis in the OpenROAD flow for IHP SG13G2, one unit at a time, with cells per unit, the triplication count, and slow-corner timing before and after buffering (outside CI) |
 | `make netlist-sim` | the netlist of the last `make synth` started from X in Icarus, then top-level tests (the upset test among them) on the netlist under Verilator, every net traced (outside CI) |
@@ -181,7 +181,7 @@ testbenches.
 | Test plan cover points | 516 of 516 hit, none excluded | all hit or listed | `make coverage` |
 | Planted faults | 69 of 73 killed, 3 proved equivalent and 1 waived, none survived (28 rows of the first draw, 10 over the link test lines, 10 over the histogram, the registers' new lines, the status capture and the top's fork, 12 over the self-triggered mode, 1 over the select's per-start slot decode and 14 over the aggregation input, less M34 and M35, whose lines are gone). M25 left the table when the select line it planted was replaced. M06 is proved equivalent by Yosys `equiv_induct`, M31 and M54 by eqy, and M53 is waived | all killed or proved equivalent, at most two waived, each with a reason | `make mutants` |
 | Formal checks | 44 of 44 tasks pass (14 unbounded proofs, 14 bounded at depth 4 to 40, 16 covers), the self-trigger unit's three tasks, the timestamp counter's two and the aggregation input's two among them | all pass | `make formal` |
-| CI wall time, `.ci/run` on a clean clone, empty HOME | 44.0 and 43.3 minutes in two runs of the current tree on the 8 cores with no other heavy job (lint 15/13 s, elab 10/8 s, test 1,653/1,643 s, mutants 629/594 s, formal 298/307 s, coverage 32/31 s), 358 passed, 0 failed each time. Above the target (known issues). Not timed on two cores since the self-triggered mode added 55 checks; before it, 19.4 minutes on the 8 cores alone and 64 minutes on two of them, 240 passed | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
+| CI wall time, `.ci/run` on a clean clone, empty HOME | 20.8 minutes on the 8 cores with no other heavy job (lint 14 s, elab 10 s, test 453 s, mutants 435 s, formal 295 s, coverage 43 s) and 49.7 minutes on two of them under `taskset` (test 1,208 s, mutants 1,146 s, formal 578 s), 358 passed, 0 failed each time | at most 30 minutes (8 cores), under 100 minutes (2 cores) | `.ci/run` |
 | Whole block: cells, flops, area | 311,053 cells, 37,093 flops, 7.26 mm^2 with 2.52 mm^2 of SRAM (27 macros, three of them the histogram's) | 27 macros, about 2.5 mm^2 of SRAM | `make synth` |
 | Event builder and the eight EoC buffers (without SRAM) | 145,853 cells (24,683 and 121,170). The EoC buffers' standard-cell area fell from 1,862,291 to 1,845,941 um^2 with the empty flag that leaves out the open row, while their cell count rose by 11,542 | under 140,000 | `make synth` |
 | Whole block: worst setup slack at 12.5 ns, slow corner, after buffering and sizing (31,303 buffers), before placement | +3.875 ns (column status ITAGL to abort), no failing endpoint, reset +5.266 ns (zero wire length, ideal clock) | at least 0 | `make synth` |
@@ -439,13 +439,11 @@ or a weakness found, with its reason. No test is in
   over 200,000 violations, so no such step is in the flow. A hold repair on
   extracted parasitics, or a registered boundary between the builder and
   the EoC buffer, is the next step.
-- CI wall time. The last two runs of `.ci/run` on a clean clone with an
-  empty HOME took 44.0 and 43.3 minutes on the 8 cores with nothing else
-  heavy running, above the 30 minutes of the target. An earlier run of the
-  same tests took 26.4 minutes; every stage took 1.5 to 1.9 times as long
-  in the later runs, the single-threaded lint and elaboration included,
-  which points to the machine's speed rather than to the tests. The cause
-  was not found, and the tests were not cut. Two cores were not timed.
+- CI wall time depends on the machine's speed at the time. Runs of the same
+  tests on these 8 cores have taken 1.5 to 1.9 times as long as others in
+  every stage, the single-threaded lint included, so a slow run could take
+  the 20.8 minutes measured to more than the 30 minutes of the target. The
+  cause of the variation was not found.
 - The trigger manager's layout passes with +0.106 ns only after two budget
   moves toward it. Its table with the timestamps gives a 1,530 um core and
   about 1.05 ns of clock latency at the slow corner, which counts against
